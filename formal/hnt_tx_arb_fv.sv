@@ -32,8 +32,8 @@ module hnt_tx_arb_fv
   logic         [  Lanes-1:0]      tx_sop;
   logic         [  Lanes-1:0]      tx_eop;
   logic         [  Lanes-1:0][2:0] tx_eop_dw;
-  logic                            rd_sent_valid;
-  tag_t                            rd_sent_tag;
+  logic [Lanes-1:0]                rd_sent_valid;
+  tag_t [Lanes-1:0]                rd_sent_tag;
   logic                            drain_done;
   hnt_err_evt_t                    err;
   logic                            fn_idle;

@@ -330,8 +330,8 @@ module hnt_top
   );
 
   // TAGS AND REASSEMBLY
-  logic rd_sent_valid;
-  tag_t rd_sent_tag;
+  logic [Lanes-1:0] rd_sent_valid;
+  tag_t [Lanes-1:0] rd_sent_tag;
 
   hnt_tag_cpl #(
       .TimeoutShift(TimeoutShift)

@@ -19,8 +19,8 @@ module hnt_tag_cpl
     output logic                           tag_req_ready_o,
     input  hnt_tag_req_t                   tag_req_i,
     output tag_t                           tag_gnt_o,
-    input  logic                           rd_sent_valid_i,
-    input  tag_t                           rd_sent_tag_i,
+    input  logic             [  Lanes-1:0] rd_sent_valid_i,  // slot 0 is the older read
+    input  tag_t             [  Lanes-1:0] rd_sent_tag_i,
     // COMPLETIONS
     input  logic                           seg_beat_valid_i,
     input  beat_t                          seg_data_i,

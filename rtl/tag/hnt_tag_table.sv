@@ -23,8 +23,8 @@ module hnt_tag_table
     // Identity and order fields of the request are kept by the reader
     input  hnt_tag_req_t                           alloc_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                   rd_sent_valid_i,
-    input  tag_t                                   rd_sent_tag_i,
+    input  logic         [  Lanes-1:0]             rd_sent_valid_i,
+    input  tag_t         [  Lanes-1:0]             rd_sent_tag_i,
     // COMPLETION UPDATES, LANE 1 AFTER LANE 0
     input  logic         [  Lanes-1:0]             upd_valid_i,
     input  tag_t         [  Lanes-1:0]             upd_tag_i,
@@ -265,9 +265,11 @@ module hnt_tag_table
         end
 
         // read sent
-        if (rd_sent_valid_i && rd_sent_tag_i == tag_t'(t) && live_o[t] && !sent_o[t]) begin
-          sent_o[t]  <= 1'b1;
-          timer_q[t] <= '0;
+        for (int slot = 0; slot < Lanes; slot++) begin
+          if (rd_sent_valid_i[slot] && rd_sent_tag_i[slot] == tag_t'(t) && live_o[t] && !sent_o[t]) begin
+            sent_o[t]  <= 1'b1;
+            timer_q[t] <= '0;
+          end
         end
 
         // completions
@@ -357,9 +359,15 @@ module hnt_tag_table
   update_live_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_valid_i[0] && upd_commit_i[0] |-> live_o[upd_tag_i[0]]);
-  sent_after_record :
+  sent_after_record_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_sent_valid_i && !fn_reset_i |-> live_o[rd_sent_tag_i] || quar_o[rd_sent_tag_i]);
+    rd_sent_valid_i[0] && !fn_reset_i |-> live_o[rd_sent_tag_i[0]] || quar_o[rd_sent_tag_i[0]]);
+  sent_after_record_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_sent_valid_i[1] && !fn_reset_i |-> live_o[rd_sent_tag_i[1]] || quar_o[rd_sent_tag_i[1]]);
+  sent_slots_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &rd_sent_valid_i |-> rd_sent_tag_i[0] != rd_sent_tag_i[1]);
 `endif
 
 endmodule

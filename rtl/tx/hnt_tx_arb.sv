@@ -44,8 +44,8 @@ module hnt_tx_arb
     input  hnt_fc_cnt_t                   fc_limit_i,
     input  logic                          fc_limit_valid_i,
     // STATUS
-    output logic                          rd_sent_valid_o,
-    output tag_t                          rd_sent_tag_o,
+    output logic         [Lanes-1:0]      rd_sent_valid_o,  // slot 0 is the older read
+    output tag_t         [Lanes-1:0]      rd_sent_tag_o,
     input  logic                          drain_mark_i,
     output logic                          drain_done_o,
     output hnt_err_evt_t                  err_o,
@@ -464,8 +464,8 @@ module hnt_tx_arb
   assign tx_sop_o        = out_beat.sop & ~lane_cut;
   assign tx_eop_o        = out_beat.eop & ~lane_cut;
   assign out_xfer        = tx_valid_o && !tx_wait_i;
-  assign rd_sent_valid_o = out_xfer && out_beat.read_end && !link_down;
-  assign rd_sent_tag_o   = out_beat.tag;
+  assign rd_sent_valid_o = {1'b0, out_xfer && out_beat.read_end && !link_down};
+  assign rd_sent_tag_o   = {tag_t'(0), out_beat.tag};
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin

@@ -55,8 +55,8 @@ module tb_hnt_tag_cpl;
   logic                           tag_req_ready;
   hnt_tag_req_t                   tag_req;
   tag_t                           tag_gnt;
-  logic                           rd_sent_valid;
-  tag_t                           rd_sent_tag;
+  logic [Lanes-1:0]               rd_sent_valid;
+  tag_t [Lanes-1:0]               rd_sent_tag;
   logic                           seg_beat_valid;
   beat_t                          seg_data;
   hnt_rx_seg_t      [  Lanes-1:0] seg;
@@ -404,14 +404,14 @@ module tb_hnt_tag_cpl;
   // READ SENT AND HOST
   always @(posedge clk) begin
     #1;
-    rd_sent_valid <= 1'b0;
+    rd_sent_valid <= '0;
     if (rst_n && sent_q.size() > 0 && sent_at[0] <= cycle && !fn_reset) begin
       int   tag;
       tlp_c t;
       tag = sent_q.pop_front();
       void'(sent_at.pop_front());
-      rd_sent_valid <= 1'b1;
-      rd_sent_tag   <= tag_t'(tag);
+      rd_sent_valid <= 2'b01;
+      rd_sent_tag   <= {tag_t'(0), tag_t'(tag)};
       t = tag_owner[tag];
       t.sent_cycle = cycle;
       host_ready_at[tag] = cycle + 4 + $urandom_range(host_latency);
@@ -1823,7 +1823,7 @@ module tb_hnt_tag_cpl;
     fn_reset                 = 1'b0;
     tag_req_valid            = 1'b0;
     tag_req                  = '0;
-    rd_sent_valid            = 1'b0;
+    rd_sent_valid            = '0;
     rd_sent_tag              = '0;
     seg_beat_valid           = 1'b0;
     seg                      = '0;

@@ -52,8 +52,8 @@ module tb_hnt_tx_arb;
   logic                            tx_wait;
   hnt_fc_cnt_t                     fc_limit;
   logic                            fc_limit_valid;
-  logic                            rd_sent_valid;
-  tag_t                            rd_sent_tag;
+  logic [Lanes-1:0]                rd_sent_valid;
+  tag_t [Lanes-1:0]                rd_sent_tag;
   logic                            drain_mark;
   logic                            drain_done;
   hnt_err_evt_t                    err;
@@ -530,9 +530,10 @@ module tb_hnt_tx_arb;
           end
         end
       end
-      if (rd_sent_valid !== read_ended)
-        fail($sformatf("rd_sent_valid %b, expected %b", rd_sent_valid, read_ended));
-      if (read_ended && rd_sent_tag !== read_tag) fail("rd_sent_tag mismatch");
+      if (rd_sent_valid[0] !== read_ended)
+        fail($sformatf("rd_sent_valid %b, expected %b", rd_sent_valid[0], read_ended));
+      if (rd_sent_valid[1] !== 1'b0) fail("second sent report without a second read");
+      if (read_ended && rd_sent_tag[0] !== read_tag) fail("rd_sent_tag mismatch");
 
       // credit updates seen at this edge apply to later starts
       if (fc_limit_valid) apply_update(fc_limit);
