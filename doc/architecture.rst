@@ -217,6 +217,17 @@ Completion timers start at ``rd_sent_*``, which must come at least one cycle
 after the tag's grant, since the grant is recorded in the cycle after the
 handshake.
 
+Each tag keeps the Requester ID its read header was built with, and the check
+compares against it. The read engine forms a header with its adopted ID and
+withdraws a waiting request when a change is pending, so a request takes the
+``requester_id`` of ``cfg_next`` from the cycle it is first presented, and
+keeps it while it waits. A request first presented while a change is pending
+takes the ID of the cycle before, because the read engine may present a
+header built before the change in the first cycle of the change.
+``tags_pending_o`` counts live tags (the transactions-pending status), while
+``tags_busy_o`` also counts tags in quarantine and holds the receive MPS limit
+for completions.
+
 Descriptors sit in one ring shared by all streams, numbered in arrival order
 like the commit records that free the log tail. The ring holds 1,024
 descriptors in two RAMs split by odd and even number, so two completions of

@@ -556,13 +556,19 @@ holds back accepted write data delays the acknowledge by as long.
      - Transmit: the next write split, never inside a TLP. Completer: the next
        completion formed. Receive check of requests: the next TLP boundary.
        Receive check of completions: a lowered MPS applies only once no read
-       tag is outstanding, so completions legal when sent stay legal.
+       tag is outstanding or in quarantine, so completions legal when sent
+       stay legal and late completions for retired tags are still dropped
+       without an error.
    * - ``mrrs``
      - The next read split.
    * - ``rcb_128``
      - The next completion formed.
    * - ``ext_tag_en``
      - New tags follow the new setting at once, outstanding tags finish.
+   * - ``requester_id``
+     - Read TLPs formed after the change. Each completion is checked against
+       the Requester ID of its own read, so reads outstanding across the
+       change complete normally.
    * - ``ro_en``, ``ns_en``
      - TLPs formed after the change.
    * - ``bme`` cleared

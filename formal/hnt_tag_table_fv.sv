@@ -47,8 +47,10 @@ module hnt_tag_table_fv
   logic [NumTags-1:0][    NaW-1:0]     na;
   logic [NumTags-1:0][ CountW-1:0]     count;
   logic [NumTags-1:0][        1:0]     attr;
+  rid_t [NumTags-1:0]                  rid;
   logic                                timeout;
   logic                                pending;
+  logic                                busy;
 
   hnt_tag_table #(
       .TimeoutShift(24),
@@ -68,6 +70,7 @@ module hnt_tag_table_fv
       .alloc_i        (alloc),
       .alloc_tag_i    (alloc_tag),
       .alloc_req_i    (alloc_req_i),
+      .alloc_rid_i    ('0),
       .rd_sent_valid_i(rd_sent_valid_i),
       .rd_sent_tag_i  (rd_sent_tag_i),
       .upd_valid_i    (upd_valid_i),
@@ -93,8 +96,10 @@ module hnt_tag_table_fv
       .na_o           (na),
       .count_o        (count),
       .attr_o         (attr),
+      .rid_o          (rid),
       .timeout_o      (timeout),
-      .pending_o      (pending)
+      .pending_o      (pending),
+      .busy_o         (busy)
   );
 
   // USE BY THE COMPLETION UNIT

@@ -106,6 +106,7 @@ module hnt_top
   logic                       fn_reset;
   logic                       link_reset;
   logic                       tags_pending;
+  logic                       tags_busy;
 
   hnt_cfg_ctl #(
       .NumUnits(NumCfgUnits)
@@ -180,7 +181,7 @@ module hnt_top
       .cfg_next_i      (cfg_next),
       .cfg_pend_i      (cfg_pend),
       .cfg_adopted_o   (cfg_adopted[UnitParse]),
-      .tags_pending_i  (tags_pending),
+      .tags_pending_i  (tags_busy),
       .fn_reset_i      (fn_reset),
       .seg_beat_valid_o(seg_beat_valid),
       .seg_data_o      (seg_data),
@@ -357,6 +358,7 @@ module hnt_top
       .dma_rd_ready_i  (dma_rd_ready),
       .dma_rd_o        (dma_rd),
       .tags_pending_o  (tags_pending),
+      .tags_busy_o     (tags_busy),
       .err_o           (err_src[ErrSrcTag1:ErrSrcTag0]),
       .timeout_err_o   (err_src[ErrSrcTimeout]),
       .fn_idle_o       (fn_idle[UnitTag])

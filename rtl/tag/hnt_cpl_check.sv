@@ -13,7 +13,6 @@ module hnt_cpl_check
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   fn_reset_i,
-    input  rid_t                                   rid_i,
     // SEGMENT STREAM
     input  logic                                   seg_beat_valid_i,
     input  beat_t                                  seg_data_i,
@@ -29,6 +28,7 @@ module hnt_cpl_check
     input  logic         [NumTags-1:0][   NaW-1:0] na_i,
     input  logic         [NumTags-1:0][CountW-1:0] count_i,
     input  logic         [NumTags-1:0][       1:0] attr_i,
+    input  rid_t         [NumTags-1:0]             rid_i,
     // TAG UPDATES
     output logic         [  Lanes-1:0]             upd_valid_o,
     output tag_t         [  Lanes-1:0]             upd_tag_o,
@@ -234,7 +234,7 @@ module hnt_cpl_check
         lane_q[lane].nullified <= seg_i[lane].nullified;
         lane_q[lane].malformed <= seg_i[lane].malformed;
         lane_q[lane].hdr <= seg_i[lane].hdr;
-        lane_q[lane].pre <= header_math(seg_i[lane].hdr, rid_i);
+        lane_q[lane].pre <= header_math(seg_i[lane].hdr, rid_i[seg_i[lane].hdr.tag]);
       end
     end
   end

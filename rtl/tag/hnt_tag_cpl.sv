@@ -7,11 +7,10 @@ module hnt_tag_cpl
     input  logic                           clk,
     input  logic                           rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only four fields are used, and all of them are adopted at once, so the
-    // pending flag is read by the assertions alone
+    // Only four fields are used
     input  hnt_cfg_t                       cfg_next_i,
-    input  logic                           cfg_pend_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           cfg_pend_i,
     output logic                           cfg_adopted_o,
     input  logic                           fn_reset_i,
     // ALLOCATION
@@ -33,6 +32,7 @@ module hnt_tag_cpl
     output hnt_dma_rd_data_t               dma_rd_o,
     // STATUS
     output logic                           tags_pending_o,
+    output logic                           tags_busy_o,  // live or in quarantine
     output hnt_err_evt_t     [  Lanes-1:0] err_o,
     output hnt_err_evt_t                   timeout_err_o,
     output logic                           fn_idle_o
@@ -73,7 +73,29 @@ module hnt_tag_cpl
     end
   end
 
-  assign cfg_adopted_o = (cfg_q == cfg_next);
+  // REQUESTER ID OF A READ
+  // Each tag keeps the ID its read header was built with. A request keeps
+  // the ID of the cycle it was first presented while it waits, and one first
+  // presented while a change is pending carries the ID from before that cycle.
+  logic req_wait_q;
+  logic req_wait;
+  rid_t req_rid_q;
+  rid_t req_rid;
+
+  assign req_wait = tag_req_valid_i && !tag_req_ready_o;
+  assign req_rid  = (req_wait_q || cfg_pend_i) ? req_rid_q : cfg_next.requester_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q <= 1'b0;
+      req_rid_q  <= '0;
+    end else begin
+      req_wait_q <= req_wait;
+      req_rid_q  <= req_wait ? req_rid : cfg_next.requester_id;
+    end
+  end
+
+  assign cfg_adopted_o = (cfg_q == cfg_next) && (req_rid_q == cfg_next.requester_id);
 
   // TAG TABLE
   tag_t                                   next_tag;
@@ -107,6 +129,8 @@ module hnt_tag_cpl
   logic         [NumTags-1:0][   NaW-1:0] na;
   logic         [NumTags-1:0][CountW-1:0] count;
   logic         [NumTags-1:0][       1:0] attr;
+  rid_t         [NumTags-1:0]             rid;
+  rid_t                                   alloc_rid_q;
   logic                                   timeout;
 
   assign tag_req_ready_o = next_valid && space_ok && !fn_reset_i;
@@ -126,6 +150,7 @@ module hnt_tag_cpl
   always_ff @(posedge clk) begin
     alloc_tag_q <= next_tag;
     alloc_req_q <= tag_req_i;
+    alloc_rid_q <= req_rid;
   end
 
   hnt_tag_table #(
@@ -146,6 +171,7 @@ module hnt_tag_cpl
       .alloc_i        (alloc_q),
       .alloc_tag_i    (alloc_tag_q),
       .alloc_req_i    (alloc_req_q),
+      .alloc_rid_i    (alloc_rid_q),
       .rd_sent_valid_i(rd_sent_valid_i),
       .rd_sent_tag_i  (rd_sent_tag_i),
       .upd_valid_i    (upd_valid),
@@ -171,8 +197,10 @@ module hnt_tag_cpl
       .na_o           (na),
       .count_o        (count),
       .attr_o         (attr),
+      .rid_o          (rid),
       .timeout_o      (timeout),
-      .pending_o      (tags_pending_o)
+      .pending_o      (tags_pending_o),
+      .busy_o         (tags_busy_o)
   );
 
   // COMPLETION CHECKS
@@ -203,7 +231,6 @@ module hnt_tag_cpl
       .clk             (clk),
       .rst_n           (rst_n),
       .fn_reset_i      (fn_reset_i),
-      .rid_i           (cfg_q.requester_id),
       .seg_beat_valid_i(seg_beat_valid_i),
       .seg_data_i      (seg_data_i),
       .seg_i           (seg_i),
@@ -217,6 +244,7 @@ module hnt_tag_cpl
       .na_i            (na),
       .count_i         (count),
       .attr_i          (attr),
+      .rid_i           (rid),
       .upd_valid_o     (upd_valid),
       .upd_tag_o       (upd_tag),
       .upd_commit_o    (upd_commit),

@@ -23,6 +23,7 @@ module hnt_tag_table
     // Identity and order fields of the request are kept by the reader
     input  hnt_tag_req_t                           alloc_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  rid_t                                   alloc_rid_i,
     input  logic         [  Lanes-1:0]             rd_sent_valid_i,
     input  tag_t         [  Lanes-1:0]             rd_sent_tag_i,
     // COMPLETION UPDATES, LANE 1 AFTER LANE 0
@@ -51,8 +52,10 @@ module hnt_tag_table
     output logic         [NumTags-1:0][   NaW-1:0] na_o,
     output logic         [NumTags-1:0][CountW-1:0] count_o,
     output logic         [NumTags-1:0][       1:0] attr_o,
+    output rid_t         [NumTags-1:0]             rid_o,
     output logic                                   timeout_o,
-    output logic                                   pending_o
+    output logic                                   pending_o,
+    output logic                                   busy_o
 );
 
   localparam int unsigned PrescW = 33;
@@ -186,10 +189,12 @@ module hnt_tag_table
 
   assign next_taken = grant_i && first_free[TagW] && (first_free[TagW-1:0] == next_tag_q);
 
+  // Tag 0 is free and in range after every reset, so the pick starts valid
+  // and a request in the first cycle after reset is granted at once
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_tag_q   <= '0;
-      next_valid_q <= 1'b0;
+      next_valid_q <= 1'b1;
     end else if (next_taken) begin
       next_tag_q   <= second_free[TagW-1:0];
       next_valid_q <= second_free[TagW];
@@ -326,14 +331,26 @@ module hnt_tag_table
     end
   end
 
+  // REQUESTER ID OF EACH READ
+  // Data only, read with a live tag
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumTags; t++) begin
+      if (alloc_i && alloc_tag_i == tag_t'(t)) begin
+        rid_o[t] <= alloc_rid_i;
+      end
+    end
+  end
+
   // STATUS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_o <= 1'b0;
       pending_o <= 1'b0;
+      busy_o    <= 1'b0;
     end else begin
       timeout_o <= |timed_out;
       pending_o <= |(live_o & ~quar_o);
+      busy_o    <= |(live_o | quar_o) || alloc_i;
     end
   end
 

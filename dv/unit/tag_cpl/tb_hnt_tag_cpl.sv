@@ -43,6 +43,7 @@ module tb_hnt_tag_cpl;
     longint grant_cycle;
     longint sent_cycle;
     longint done_cycle;  // last beat delivered
+    rid_t   rid;  // requester ID of the read header
   endclass
 
   // DUT
@@ -66,6 +67,7 @@ module tb_hnt_tag_cpl;
   logic                           dma_rd_ready;
   hnt_dma_rd_data_t               dma_rd;
   logic                           tags_pending;
+  logic                           tags_busy;
   hnt_err_evt_t     [  Lanes-1:0] err;
   hnt_err_evt_t                   timeout_err;
   logic                           fn_idle;
@@ -95,6 +97,7 @@ module tb_hnt_tag_cpl;
       .dma_rd_ready_i  (dma_rd_ready),
       .dma_rd_o        (dma_rd),
       .tags_pending_o  (tags_pending),
+      .tags_busy_o     (tags_busy),
       .err_o           (err),
       .timeout_err_o   (timeout_err),
       .fn_idle_o       (fn_idle)
@@ -175,7 +178,7 @@ module tb_hnt_tag_cpl;
     c.hdr.typ          = TypeCpl;
     c.hdr.attr         = {1'b0, t.ro, t.ns};
     c.hdr.length       = TlpLenW'(last_dw - first_dw + 1);
-    c.hdr.requester_id = OwnRid;
+    c.hdr.requester_id = t.rid;
     c.hdr.tag          = tag_t'(t.tag);
     c.hdr.completer_id = 16'h0100;
     c.hdr.cpl_status   = CplSc;
@@ -199,7 +202,7 @@ module tb_hnt_tag_cpl;
     c.hdr.fmt          = Fmt3DwNoData;
     c.hdr.typ          = TypeCpl;
     c.hdr.attr         = {1'b0, t.ro, t.ns};
-    c.hdr.requester_id = OwnRid;
+    c.hdr.requester_id = t.rid;
     c.hdr.tag          = tag_t'(t.tag);
     c.hdr.cpl_status   = status;
     c.hdr.byte_count   = 12'(t.len);
@@ -293,6 +296,7 @@ module tb_hnt_tag_cpl;
   // While a change is pending the requester may withdraw a request that waits for its grant,
   // and may present it again split at a smaller MRRS.
   bit req_enable;
+  rid_t requester_rid;  // ID the requester builds its read headers with
   bit ext_prev;
   int max_tag;
   bit pend_auto;  // random pending windows
@@ -354,6 +358,7 @@ module tb_hnt_tag_cpl;
       end
       tag_owner[t.tag] = t;
       t.grant_cycle    = cycle;
+      t.rid            = requester_rid;
       if (t.tag > max_tag) begin
         max_tag = t.tag;
       end
@@ -764,6 +769,21 @@ module tb_hnt_tag_cpl;
         timeout_events++;
         if (timeout_err.etype != ErrCplTimeout || timeout_err.has_hdr) begin
           $error("timeout event malformed");
+          errors++;
+        end
+      end
+    end
+  end
+
+  // BUSY MONITOR
+  // A read granted three cycles ago and not yet delivered keeps its tag live,
+  // and the oldest read of each stream is the first to check.
+  always @(posedge clk) begin
+    #2;
+    if (rst_n && !fn_reset) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (stream_q[s].size() > 0 && stream_q[s][0].grant_cycle + 3 <= cycle && !tags_busy) begin
+          $error("tags busy low while TLP %0d of stream %0d is outstanding", stream_q[s][0].index, s);
           errors++;
         end
       end
@@ -1345,6 +1365,11 @@ module tb_hnt_tag_cpl;
       $error("no completion timeout event");
       errors++;
     end
+    if (tags_pending || !tags_busy) begin
+      $error("timed out tags in quarantine: pending %0d busy %0d, expected 0 and 1", tags_pending,
+             tags_busy);
+      errors++;
+    end
 
     // late_read completions in_range the quarantine are dropped without a trace
     for (int i = 0; i < 2; i++) begin
@@ -1383,8 +1408,9 @@ module tb_hnt_tag_cpl;
       add_request(64'hc000 + 64 * i, 64, i % 4, 512, 1'b0);
     end
     wait_drained(20000);
-    if (tags_pending) begin
-      $error("tags pending with nothing outstanding");
+    if (tags_pending || tags_busy) begin
+      $error("tags pending %0d busy %0d with nothing outstanding after the quarantine",
+             tags_pending, tags_busy);
       errors++;
     end
 
@@ -1416,9 +1442,10 @@ module tb_hnt_tag_cpl;
 
   // Function reset with many tags outstanding, then late_read completions
   task automatic test_fn_reset();
-    tlp_c old[$];
-    tlp_c t;
-    bit idle_seen;
+    tlp_c   old      [$];
+    tlp_c   t;
+    bit     idle_seen;
+    longint reset_end;
     ready_pct    = 0;
     host_latency = 40;
     rcb          = 0;
@@ -1449,8 +1476,9 @@ module tb_hnt_tag_cpl;
       @(posedge clk);
       idle_seen |= fn_idle;
     end
-    if (!idle_seen || tags_pending) begin
-      $error("function reset: idle %0d, tags pending %0d", idle_seen, tags_pending);
+    if (!idle_seen || tags_pending || !tags_busy) begin
+      $error("function reset: idle %0d, tags pending %0d busy %0d", idle_seen, tags_pending,
+             tags_busy);
       errors++;
     end
 
@@ -1479,10 +1507,18 @@ module tb_hnt_tag_cpl;
     for (int i = 0; i < 40; i++) begin
       add_request(rand_addr(), 1 + $urandom_range(255), $urandom_range(3), 4096, 1'b0);
     end
+    // The retired tags keep the unit busy for two tick periods at least,
+    // which is far beyond this test with the timeout disabled.
+    reset_end = cycle;
     begin
       tlp_c fresh[$];
       fresh = req_q;
       wait_drained(20000);
+      if (!tags_busy || tags_pending) begin
+        $error("%0d cycles after the function reset: busy %0d pending %0d, expected 1 and 0",
+               cycle - reset_end, tags_busy, tags_pending);
+        errors++;
+      end
       foreach (fresh[i]) begin
         foreach (old[j]) begin
           if (fresh[i].tag == old[j].tag) begin
@@ -1594,7 +1630,7 @@ module tb_hnt_tag_cpl;
       split_tlp(t, 64, 1, parts);
       c = parts[kind%2];
       unique case (kind)
-        0: c.hdr.requester_id = OwnRid + 1'b1;
+        0: c.hdr.requester_id = t.rid + 1'b1;
         1: c.hdr.lower_addr = c.hdr.lower_addr + 7'd4;
         2: c.hdr.byte_count = c.hdr.byte_count - 12'd4;
         3: c.hdr.tc = 3'd1;
@@ -1757,6 +1793,82 @@ module tb_hnt_tag_cpl;
     end
   endtask
 
+  // Requester ID changed with reads outstanding. The requester stops
+  // presenting tag requests, adopts the new ID and builds its next headers
+  // with it; the old reads complete with the old ID.
+  task automatic test_rid_change();
+    tlp_c old_reads[$];
+    tlp_c late;
+    int   waited;
+    host_latency = 30;
+    rcb          = 64;
+    for (int i = 0; i < 24; i++) begin
+      add_request(64'h4_0000 + 64'h200 * i, 64 + 64 * (i % 4), i % 4, 512, 1'b0);
+      old_reads.push_back(last_req());
+      old_reads[i].hold = 1'b1;
+    end
+    wait_all_granted(500);
+    wait_cycles(20);
+
+    // a request waits for its grant while the change arrives
+    ready_pct = 100;
+    add_request(64'h5_0000, 128, 0, 512, 1'b0);
+    late = last_req();
+    req_enable = 1'b0;
+    wait_cycles(2);
+    cfg_next.requester_id = OwnRid ^ 16'h0101;
+    cfg_pend = 1'b1;
+    wait_cycles(1);
+    waited = 0;
+    while (!cfg_adopted) begin
+      @(posedge clk);
+      if (++waited > 20) begin
+        $fatal(1, "requester ID change not adopted with no tag request presented");
+      end
+    end
+    // the waiting request is presented while the change is still pending
+    requester_rid = cfg_next.requester_id;
+    req_enable    = 1'b1;
+    wait_granted(late);
+    wait_cycles(2);
+    cfg_pend = 1'b0;
+
+    // new reads, then the held completions of the old ones
+    for (int i = 0; i < 24; i++) begin
+      add_request(64'h6_0000 + 64'h200 * i, 64 + 64 * (i % 3), i % 4, 512, 1'b0);
+    end
+    wait_all_granted(500);
+    if (late.rid != cfg_next.requester_id) begin
+      $error("read granted after the change carries ID %h", late.rid);
+      errors++;
+    end
+    foreach (old_reads[i]) begin
+      if (old_reads[i].rid != OwnRid) begin
+        $error("read %0d before the change carries ID %h", old_reads[i].index, old_reads[i].rid);
+        errors++;
+      end
+      old_reads[i].hold = 1'b0;
+    end
+    wait_drained(20000);
+
+    // a completion with the old ID for a new read is still unexpected
+    begin
+      tlp_c t;
+      cpl_c parts[$];
+      add_request(64'h7_0000, 128, 1, 512, 1'b0);
+      t      = last_req();
+      t.lost = 1'b1;
+      t.fail = 1'b1;
+      wait_sent(t);
+      split_tlp(t, 64, 1, parts);
+      parts[0].hdr.requester_id = OwnRid;
+      void'(expect_event(parts[0], ErrUnexpCpl));
+      link_q.push_back(parts[0]);
+      link_q.push_back(parts[1]);
+      wait_drained(2000);
+    end
+  endtask
+
   task automatic run_test(string name);
     if (name == "dr1") begin
       test_dr1();
@@ -1790,6 +1902,8 @@ module tb_hnt_tag_cpl;
       test_reset_grant(delay);
     end else if (name == "errors") begin
       test_errors();
+    end else if (name == "rid_change") begin
+      test_rid_change();
     end else if (name == "throughput") begin
       test_throughput();
     end else begin
@@ -1833,6 +1947,7 @@ module tb_hnt_tag_cpl;
     dma_rd_ready             = 1'b0;
     cfg_next                 = '0;
     cfg_next.requester_id    = OwnRid;
+    requester_rid            = OwnRid;
     cfg_next.ext_tag_en      = 1'b1;
     cfg_next.cpl_timeout_dis = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) begin
