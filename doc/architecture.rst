@@ -207,9 +207,9 @@ extended tag that has not yet reached the arbiter.
 Tags and completion log
 -----------------------
 
-``hnt_tag_cpl`` allocates tags with their reservation (DW span in the log and
-one descriptor per 64-byte host chunk), checks completions before any payload
-is appended, appends payload through its own ``hnt_append`` into the 32 KB log
+``hnt_tag_cpl`` allocates tags with their reservation (one log line per
+64-byte host chunk of the read), checks completions before any payload is
+stored, places payload by host address into 64-byte lines of the 32 KB log
 (512 lines in eight banks of two ``fakeram7_64x256`` macros), and delivers
 read data per stream in request order. The check forwards the effect of every
 older in-flight completion of the same tag, lane 0 of a beat before lane 1.
@@ -228,18 +228,39 @@ header built before the change in the first cycle of the change.
 ``tags_busy_o`` also counts tags in quarantine and holds the receive MPS limit
 for completions.
 
-Descriptors sit in one ring shared by all streams, numbered in arrival order
-like the commit records that free the log tail. The ring holds 1,024
-descriptors in two RAMs split by odd and even number, so two completions of
-one beat never collide. Each descriptor links back to the previous completion
-of its tag, and the reader follows the links from the tag's last completion
-and puts them back in address order in a 128-entry buffer. A read that
-fails by a mismatch, poisoned data, a malformed part or a completion before it
-was sent is quarantined like a timed-out one, because later parts of it may
-still arrive. UR or CA status and aborted placeholders free the tag at once. A tag, its
-log space and its descriptors are freed when the read's last beat is accepted
-on the read-data port, so beats waiting in the output queue still count
-against the 8,176-DW limit.
+A line never holds data of two tags. Completions of one read split only at
+64-byte host boundaries, so every line is written whole by one completion, the
+first and last line of a read only partly, and no write mask or merge is
+needed. ``hnt_cpl_lines`` rotates each lane's payload to its host DW position
+(a 16-way DW rotation, registered) and merges it with the open line of a
+completion that continues from the previous beat. A beat can end two
+completions, so up to four lines leave in one cycle.
+
+Lines wait in a 16-entry write buffer (``hnt_cpl_store``) until their
+completion ends, and a nullified or malformed completion rewinds the buffer
+to drop them. Final lines leave the buffer in order, up to four a cycle, each
+into a bank that has a free line and is not read in that cycle. Each bank
+keeps a bitmap of its free lines and a registered pick of the lowest free one,
+so a line is taken without a search. The store links the lines of a tag into
+a chain in address order (first line per tag, next line per line, count per
+tag). A line whose read has failed or whose tag was granted again (a use bit
+per tag) is dropped instead of written.
+
+The reader starts a tag only when all its lines are chained, or when it has
+failed, and then follows the chain, one line per beat, so beat k of a read is
+the k-th line of the tag and needs no realignment. A line is freed to its bank
+when its read is issued, because the beat then lives in the output queue. A
+failed tag delivers error beats, reading and freeing the lines it has. A read
+that fails by a mismatch, poisoned data, a malformed part or a completion
+before it was sent is quarantined like a timed-out one, because later parts of
+it may still arrive. UR or CA status and aborted placeholders free the tag at
+once. A tag and its reservation are freed when the read's last beat is
+accepted on the read-data port.
+
+The buffer depth and the drain of four lines a cycle are not proved to
+suffice. Overflow needs more than four line writes a cycle for several
+cycles while the free lines sit in fewer than four banks, and an assertion
+flags it.
 Error events leave on the lane where the completion ends.
 
 Configuration control

@@ -448,17 +448,22 @@ The host's completions are checked against the outstanding read before any of
 their data is used: Requester ID, Tag, TC, attributes, Lower Address equal to
 the next expected address, Byte Count equal to the bytes still expected and
 Length within them. A completion other than the last of its read TLP must end
-on a 64-byte boundary of the host address (the RCB is 64 or 128). Completions of
-one tag arrive in address order, completions of different tags in any order.
+on a 64-byte boundary of the host address (the RCB is 64 or 128). A completion
+that breaks this split rule fails the checks, so it is dropped as an
+Unexpected Completion and its read fails. Completions of one tag arrive in
+address order, completions of different tags in any order.
 
 Read data of a completion is delivered only after every posted request that
 arrived before it has been handed to the target, unless the completion has
 Relaxed Ordering set. The DMA read-data ready must never depend on the progress
 of another stream.
 
-The 32 KB completion log limits outstanding reads: reservations total at most
-8,176 DWs. A read whose space is not free waits, and the block stops
-accepting read TLP splits until it is.
+The 32 KB completion log holds 512 lines of 64 bytes and limits outstanding
+reads. A read TLP reserves one line for each 64-byte aligned chunk of host
+address that it touches (16 bytes at 0x3C take two lines), and reservations
+total at most 512 lines. A read whose lines are not free waits, and the block
+stops accepting read TLP splits until they are. The reservation of a read is
+released when its last beat is accepted on the read-data port.
 
 Errors
 ------

@@ -3,8 +3,9 @@ Protocol models
 
 We model-check the read-tag protocol of ``hnt_tag_cpl`` in Murphi at the
 smallest sizes where requests collide. One model covers the messages between
-the read engine, the transmit queue, the host and the tag table. The other
-covers the completion check and commit pipeline cycle by cycle. ``make model``
+the read engine, the transmit queue, the host and the tag table. The second
+covers the completion check and commit pipeline cycle by cycle, and the third
+the completion log by line. ``make model``
 translates each model with rumur, compiles the verifier with ``-O2 -mcx16``
 into ``build/model/`` and runs it. Any error, a run without a clean result or
 a run over five minutes fails the target. The target runs outside CI.
@@ -13,7 +14,7 @@ Tag message model
 -----------------
 
 ``model/hnt_tag_msgs.m`` has two tags, two streams, reads of one or two
-completions and a completion log of three units, one unit per completion. The
+completions and a completion log of three lines, one line per completion. The
 host answers every read in address order, reads in any order among each other
 and at any delay. For each completion it may send data, poisoned data, a UR or
 CA status (first completion only) or nothing more, which leaves the read to
@@ -57,8 +58,8 @@ state:
   arrive. The round trip is far longer than the sent report, and the model
   delivers the report and the request to the host in one step.
 
-The model leaves out link down (which acts as FLR here), extended tags, the
-descriptor part of the reservation, aborted placeholder reads, requester ID,
+The model leaves out link down (which acts as FLR here), extended tags,
+aborted placeholder reads, requester ID,
 TC and attribute checks, and data values, for which the ghost identity stands.
 Time is abstract. A timeout may fire at any point after the sent report, and a
 quarantine ends only when no request or completion of the old use is left,
@@ -108,6 +109,47 @@ minutes, and three tags at a read of three units took over three minutes on
 eight threads. Both were cut down to the present sizes for the five-minute limit on
 a two-core machine.
 
+Log line model
+--------------
+
+``model/hnt_cpl_lines.m`` models the completion log by line, with three tags,
+four lines, reads of one or two lines, a write buffer of three lines and one
+line per completion. The steps are:
+
+* a grant reserves the read's lines
+* a completion starts and puts its line into the buffer, then ends (the line
+  becomes final) or is dropped (the buffer rewinds)
+* a read fails at any point before all its completions have ended, and a
+  failure while one of its completions is in flight retires the tag into
+  quarantine (a timeout)
+* the oldest final line leaves the buffer, into any free line when its read
+  is live and has not failed, and is dropped otherwise
+* the reader starts a read once all its lines are chained, or once it has
+  failed, and delivers one beat per step, reading and freeing the line of the
+  beat and taking the next link at the same time
+* a quarantine ends once no completion of the tag is in flight
+
+Each line carries a ghost copy of the read use and chunk it holds. The model
+fails if a beat reads a line of another read or chunk, a line is chained out
+of address order or into a later read of the same tag, or a line that must be
+written finds no free line. The invariants check that every busy line belongs
+to a read in use, that a live read holds exactly its chained lines, that a
+free tag holds none, and that reservations cover the written lines. Deadlock
+detection covers progress.
+
+Writing the model forced these decisions:
+
+* A line left in the buffer by a failed read must never be chained into the
+  next read of the same tag. A use bit per tag was not enough, because the
+  model held a line in the buffer across two grants of its tag. The tag is now
+  not granted while a line of it waits in the buffer.
+* A completion may end after its read timed out and was delivered. Its line
+  is dropped, and its commit leaves the retired tag's state alone.
+
+The model leaves out banks (a bank with no free line only delays a drain),
+completions of more than one line, the order of streams, data values and FLR,
+which clears every part of the log at once.
+
 Results
 -------
 
@@ -131,6 +173,11 @@ Measured with rumur 2025.02.02 on eight threads.
      - 2,357,600
      - 12 s
      - no error
+   * - ``hnt_cpl_lines``
+     - 225,892
+     - 1,487,408
+     - 21 s
+     - no error, no deadlock
 
 Counterexamples and directed tests
 ----------------------------------

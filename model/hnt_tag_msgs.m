@@ -4,7 +4,7 @@ const
   NumTags: 2;
   NumStreams: 2;
   MaxParts: 2;        -- completions per read
-  LogUnits: 3;        -- completion log space, one unit per completion
+  LogUnits: 3;        -- completion log lines, one line per completion
   SeqCount: 4;        -- read numbers per stream, modulo
   UseCount: 4;        -- uses of one tag, modulo
   HostSlots: 4;

@@ -5,10 +5,7 @@ module hnt_cpl_check
     parameter int unsigned RemW   = 13,
     parameter int unsigned CountW = 7,
     parameter int unsigned NaW    = 7,
-    parameter int unsigned PosW   = 13,
-    parameter int unsigned CntW   = 11,
-    parameter int unsigned RecW   = 11,
-    localparam int unsigned PtrW  = PosW + 1
+    parameter int unsigned CntW   = 11
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -40,15 +37,7 @@ module hnt_cpl_check
     output logic         [  Lanes-1:0][CountW-1:0] upd_count_o,
     output logic         [  Lanes-1:0]             upd_ro_o,
     output logic         [PStampW-1:0]             stamp_o,
-    // COMMIT RECORDS
-    output logic         [  Lanes-1:0]             cmt_valid_o,
-    output tag_t         [  Lanes-1:0]             cmt_tag_o,
-    output logic         [  Lanes-1:0]             cmt_first_o,
-    output logic         [  Lanes-1:0][  RecW-1:0] cmt_rec_o,
-    output logic         [  Lanes-1:0][  PosW-1:0] cmt_pos_o,
-    output logic         [  Lanes-1:0][  CntW-1:0] cmt_cnt_o,
-    output logic         [   PtrW-1:0]             head_o,
-    // APPEND WRITER
+    // ACCEPTED PAYLOAD
     output beat_t                                  app_data_o,
     output logic         [  Lanes-1:0]             app_en_o,
     output logic         [  Lanes-1:0][DwIdxW-1:0] app_first_o,
@@ -56,7 +45,8 @@ module hnt_cpl_check
     output logic         [  Lanes-1:0]             app_sop_o,
     output logic         [  Lanes-1:0]             app_eop_o,
     output logic         [  Lanes-1:0]             app_drop_o,
-    output logic         [  Lanes-1:0][  PosW-1:0] app_pos_o,
+    output tag_t         [  Lanes-1:0]             app_tag_o,
+    output logic         [  Lanes-1:0][DwIdxW-1:0] app_start_o,
     // ERRORS
     output hnt_err_evt_t [  Lanes-1:0]             err_o
 );
@@ -89,7 +79,6 @@ module hnt_cpl_check
     logic [NaW-1:0]    na_after;
     logic [CountW-1:0] count_after;
     logic [CntW-1:0]   dw_count;
-    logic [PosW-1:0]   pos;
   } verdict_t;
 
   // Header arithmetic that needs no tag state, done a stage early
@@ -247,13 +236,11 @@ module hnt_cpl_check
   // CHECKS
   /* verilator lint_off UNUSEDSIGNAL */
   // Address, byte enables and message fields do not apply to completions
-  function automatic verdict_t judge(hnt_tlp_hdr_t hdr, pre_t pre, look_t base,
-                                     logic [PosW-1:0] pos);
+  function automatic verdict_t judge(hnt_tlp_hdr_t hdr, pre_t pre, look_t base);
     verdict_t v;
 
     v             = '0;
     v.tag         = hdr.tag;
-    v.pos         = pos;
     v.dw_count    = pre.dw_count;
     v.rem_after   = base.rem - pre.bytes;
     v.na_after    = pre.na_after;
@@ -292,25 +279,22 @@ module hnt_cpl_check
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  verdict_t            open_q;
-  logic     [PtrW-1:0] head_q;
-  verdict_t            verdict0;
-  verdict_t            verdict1;
-  look_t               base1;
-  logic                end0;
-  logic                end1;
-  logic                commit0;
-  logic                commit1;
-  logic                fail0;
-  logic                fail1;
-  logic     [PosW-1:0] pos1;
+  verdict_t open_q;
+  verdict_t verdict0;
+  verdict_t verdict1;
+  look_t    base1;
+  logic     end0;
+  logic     end1;
+  logic     commit0;
+  logic     commit1;
+  logic     fail0;
+  logic     fail1;
 
   // Lane 0 is a new completion or the end of the open one. Lane 1 sees the
   // effect of lane 0 when both carry the same tag, and sees lane 0 rolled
   // back when lane 0 is nullified or malformed.
   always_comb begin
-    verdict0 = lane_q[0].sop ? judge(lane_q[0].hdr, lane_q[0].pre, look_q[0], head_q[PosW-1:0]) :
-        open_q;
+    verdict0 = lane_q[0].sop ? judge(lane_q[0].hdr, lane_q[0].pre, look_q[0]) : open_q;
     end0 = lane_q[0].valid && lane_q[0].eop && !lane_q[0].nullified;
     commit0 = end0 && !lane_q[0].malformed && verdict0.acc && !fn_reset_i;
     fail0 = end0 && (verdict0.fail || (lane_q[0].malformed && verdict0.matched)) && !fn_reset_i;
@@ -328,8 +312,7 @@ module hnt_cpl_check
         base1.quar   = base1.quar | verdict0.quar | lane_q[0].malformed;
       end
     end
-    pos1     = head_q[PosW-1:0] + (commit0 ? PosW'(verdict0.dw_count) : '0);
-    verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, base1, pos1);
+    verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, base1);
     end1     = lane_q[1].valid && lane_q[1].eop && !lane_q[1].nullified;
     commit1  = end1 && !lane_q[1].malformed && verdict1.acc && !fn_reset_i;
     fail1    = end1 && (verdict1.fail || (lane_q[1].malformed && verdict1.matched)) && !fn_reset_i;
@@ -356,32 +339,8 @@ module hnt_cpl_check
       upd_na_c[lane]     = v[lane].na_after;
       upd_count_c[lane]  = v[lane].count_after;
       upd_ro_c[lane]     = lane_q[lane].hdr.attr[1];
-      cmt_valid_o[lane]  = commit[lane];
-      cmt_tag_o[lane]    = v[lane].tag;
-      cmt_first_o[lane]  = (v[lane].count_after == CountW'(1));
-      cmt_cnt_o[lane]    = v[lane].dw_count;
-      cmt_pos_o[lane]    = v[lane].pos;
     end
   end
-
-  assign head_o = head_q;
-
-  // RECORD NUMBERS
-  // Committed completions are numbered in arrival order, lane 0 first
-  logic [RecW-1:0] rec_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_q <= '0;
-    end else if (fn_reset_i) begin
-      rec_q <= '0;
-    end else begin
-      rec_q <= rec_q + RecW'(commit0) + RecW'(commit1);
-    end
-  end
-
-  assign cmt_rec_o[0] = rec_q;
-  assign cmt_rec_o[1] = rec_q + RecW'(commit0);
 
   // The table takes the updates a cycle later, which keeps the checks off its
   // per-tag write enables. The lookup merges both the registered updates and
@@ -407,22 +366,18 @@ module hnt_cpl_check
     stamp_o      <= p_rcv_count_i;
   end
 
-  // OPEN COMPLETION AND HEAD
+  // OPEN COMPLETION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= '0;
-      head_q <= '0;
     end else if (fn_reset_i) begin
       open_q <= '0;
-      head_q <= '0;
     end else begin
       if (lane_q[1].valid && !lane_q[1].eop) begin
         open_q <= verdict1;
       end else if (lane_q[0].valid && lane_q[0].sop && !lane_q[0].eop) begin
         open_q <= verdict0;
       end
-      head_q <= head_q + (commit0 ? PtrW'(verdict0.dw_count) : '0) +
-                (commit1 ? PtrW'(verdict1.dw_count) : '0);
     end
   end
 
@@ -459,10 +414,11 @@ module hnt_cpl_check
 
   always_ff @(posedge clk) begin
     app_data_o <= data_q;
-    app_pos_o  <= {pos1, head_q[PosW-1:0]};
     for (int lane = 0; lane < Lanes; lane++) begin
       app_first_o[lane] <= lane_q[lane].pay_first;
       app_cnt_o[lane]   <= lane_q[lane].pay_cnt;
+      app_tag_o[lane]   <= lane_q[lane].hdr.tag;
+      app_start_o[lane] <= lane_q[lane].hdr.lower_addr[5:2];
     end
   end
 

@@ -1,62 +1,51 @@
-// Completion log banks, line reads, two-stage rotation and read data output.
+// Completion log banks, line reads and the read data output queue.
 module hnt_cpl_log
   import hnt_pkg::*;
 #(
-    parameter int unsigned CountW = 7,
-    parameter int unsigned LineAw = 9
+    parameter  int unsigned CountW = 7,
+    localparam int unsigned Banks  = 8,
+    localparam int unsigned BankW  = $clog2(Banks),
+    localparam int unsigned BankAw = 6,
+    localparam int unsigned LineAw = BankAw + BankW
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             fn_reset_i,
-    // APPEND WRITER
-    input  logic                             wr_en_i,
-    input  logic             [   LineAw-1:0] wr_line_i,
-    input  beat_t                            wr_data_i,
-    input  logic             [   LineAw-1:0] open_line_i,
-    input  beat_t                            open_data_i,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         fn_reset_i,
+    // LINE WRITES
+    input  logic             [    Banks-1:0]             bank_we_i,
+    input  logic             [    Banks-1:0][BankAw-1:0] bank_addr_i,
+    input  beat_t            [    Banks-1:0]             bank_wdata_i,
     // BEAT COMMANDS
-    input  logic                             cmd_valid_i,
-    output logic                             cmd_ready_o,
-    input  logic                             cmd_read_i,
-    input  logic             [   LineAw-1:0] cmd_line_i,
-    input  logic                             cmd_two_lines_i,
-    input  logic             [     DwIdxW:0] cmd_shift_i,
-    input  logic             [BeatBytes-1:0] cmd_be_i,
-    input  logic             [  StreamW-1:0] cmd_stream_i,
-    input  logic             [   DmaIdW-1:0] cmd_id_i,
-    input  logic                             cmd_first_i,
-    input  logic                             cmd_last_i,
-    input  logic                             cmd_err_i,
-    input  logic                             cmd_free_i,
-    input  tag_t                             cmd_tag_i,
-    input  logic             [   CountW-1:0] cmd_chunks_i,
+    input  logic                                         cmd_valid_i,
+    output logic                                         cmd_ready_o,
+    input  logic                                         cmd_read_i,
+    input  logic             [   LineAw-1:0]             cmd_line_i,
+    input  logic             [BeatBytes-1:0]             cmd_be_i,
+    input  logic             [  StreamW-1:0]             cmd_stream_i,
+    input  logic             [   DmaIdW-1:0]             cmd_id_i,
+    input  logic                                         cmd_first_i,
+    input  logic                                         cmd_last_i,
+    input  logic                                         cmd_err_i,
+    input  logic                                         cmd_free_i,
+    input  tag_t                                         cmd_tag_i,
+    input  logic             [   CountW-1:0]             cmd_chunks_i,
+    // LINE READS
+    output logic             [    Banks-1:0]             rd_busy_o,
+    output logic                                         rd_free_o,
+    output logic             [   LineAw-1:0]             rd_free_line_o,
     // READ DATA
-    output logic                             dma_rd_valid_o,
-    input  logic                             dma_rd_ready_i,
-    output hnt_dma_rd_data_t                 dma_rd_o,
+    output logic                                         dma_rd_valid_o,
+    input  logic                                         dma_rd_ready_i,
+    output hnt_dma_rd_data_t                             dma_rd_o,
     // DELIVERY
-    output logic                             free_o,
-    output tag_t                             free_tag_o,
-    output logic             [   CountW-1:0] free_chunks_o
+    output logic                                         free_o,
+    output tag_t                                         free_tag_o,
+    output logic             [   CountW-1:0]             free_chunks_o
 );
 
-  localparam int unsigned Banks = 8;
-  localparam int unsigned BankW = $clog2(Banks);
-  localparam int unsigned BankAw = LineAw - BankW;
   localparam int unsigned OutDepth = 4;
-  localparam int unsigned WindowDw = 2 * BeatDw;
-  localparam int unsigned CoarseDw = BeatDw + 4;
-  localparam int unsigned ShiftW = DwIdxW + 1;
-
-  typedef enum logic [1:0] {
-    SrcRam  = 2'd0,
-    SrcOpen = 2'd1,
-    SrcWr   = 2'd2,
-    SrcNone = 2'd3
-  } src_e;
 
   typedef struct packed {
-    logic [ShiftW-1:0]    shift;
     logic [BeatBytes-1:0] be;
     logic [StreamW-1:0]   stream;
     logic [DmaIdW-1:0]    id;
@@ -79,41 +68,14 @@ module hnt_cpl_log
   logic               e1_valid_q;
   logic               e1_read_q;
   logic  [LineAw-1:0] e1_line_q;
-  logic               e1_two_q;
   meta_t              e1_meta_q;
   logic               issue;
-  logic  [LineAw-1:0] line_b;
-  src_e               src_a;
-  src_e               src_b;
-  logic               conflict;
   logic               credit;
   logic               e2_valid_q;
-  logic               e3_valid_q;
   logic  [       2:0] out_count;
 
-  function automatic src_e line_source(logic needed, logic [LineAw-1:0] line,
-                                       logic [LineAw-1:0] open_line, logic wr_en,
-                                       logic [LineAw-1:0] wr_line);
-    if (!needed) begin
-      return SrcNone;
-    end else if (line == open_line) begin
-      return SrcOpen;
-    end else if (wr_en && line == wr_line) begin
-      return SrcWr;
-    end
-    return SrcRam;
-  endfunction
-
-  assign line_b = e1_line_q + 1'b1;
-  assign src_a = line_source(e1_read_q, e1_line_q, open_line_i, wr_en_i, wr_line_i);
-  assign src_b = line_source(e1_read_q && e1_two_q, line_b, open_line_i, wr_en_i, wr_line_i);
-
-  // Line writes take the bank, so a read that meets one waits a cycle
-  assign conflict = wr_en_i &&
-                    ((src_a == SrcRam && e1_line_q[BankW-1:0] == wr_line_i[BankW-1:0]) ||
-                     (src_b == SrcRam && line_b[BankW-1:0] == wr_line_i[BankW-1:0]));
-  assign credit = (32'(out_count) + 32'(e2_valid_q) + 32'(e3_valid_q)) < OutDepth;
-  assign issue = e1_valid_q && !conflict && credit && !fn_reset_i;
+  assign credit      = (32'(out_count) + 32'(e2_valid_q)) < OutDepth;
+  assign issue       = e1_valid_q && credit && !fn_reset_i;
   assign cmd_ready_o = !e1_valid_q || issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,8 +92,6 @@ module hnt_cpl_log
     if (cmd_ready_o && cmd_valid_i) begin
       e1_read_q        <= cmd_read_i;
       e1_line_q        <= cmd_line_i;
-      e1_two_q         <= cmd_two_lines_i;
-      e1_meta_q.shift  <= cmd_shift_i;
       e1_meta_q.be     <= cmd_be_i;
       e1_meta_q.stream <= cmd_stream_i;
       e1_meta_q.id     <= cmd_id_i;
@@ -144,29 +104,20 @@ module hnt_cpl_log
     end
   end
 
-  // LOG BANKS
-  logic  [Banks-1:0]             bank_wr;
-  logic  [Banks-1:0]             bank_rd;
-  logic  [Banks-1:0][BankAw-1:0] bank_addr;
-  beat_t [Banks-1:0]             bank_rdata;
+  // A line is free for new data once its read is issued, because the beat
+  // then lives in the output pipeline
+  assign rd_free_o      = issue && e1_read_q;
+  assign rd_free_line_o = e1_line_q;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      logic hit_a;
-      logic hit_b;
-      hit_a      = (src_a == SrcRam) && e1_line_q[BankW-1:0] == BankW'(b);
-      hit_b      = (src_b == SrcRam) && line_b[BankW-1:0] == BankW'(b);
-      bank_wr[b] = wr_en_i && wr_line_i[BankW-1:0] == BankW'(b);
-      bank_rd[b] = issue && (hit_a || hit_b);
-      if (bank_wr[b]) begin
-        bank_addr[b] = wr_line_i[LineAw-1:BankW];
-      end else if (hit_a) begin
-        bank_addr[b] = e1_line_q[LineAw-1:BankW];
-      end else begin
-        bank_addr[b] = line_b[LineAw-1:BankW];
-      end
+      rd_busy_o[b] = rd_free_o && e1_line_q[BankW-1:0] == BankW'(b);
     end
   end
+
+  // LOG BANKS
+  // The write side never picks a bank that is read in the same cycle
+  beat_t [Banks-1:0] bank_rdata;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     hnt_ram_1p #(
@@ -174,26 +125,18 @@ module hnt_cpl_log
         .Width(DataW)
     ) u_bank (
         .clk    (clk),
-        .en_i   (bank_wr[b] || bank_rd[b]),
-        .we_i   (bank_wr[b]),
-        .addr_i (bank_addr[b]),
-        .wdata_i(wr_data_i),
+        .en_i   (bank_we_i[b] || rd_busy_o[b]),
+        .we_i   (bank_we_i[b]),
+        .addr_i (bank_we_i[b] ? bank_addr_i[b] : e1_line_q[LineAw-1:BankW]),
+        .wdata_i(bank_wdata_i[b]),
         .rdata_o(bank_rdata[b])
     );
   end
 
-  // READ STAGE AND COARSE ROTATION
-  src_e                          e2_src_a_q;
-  src_e                          e2_src_b_q;
-  logic  [   BankW-1:0]          e2_bank_a_q;
-  logic  [   BankW-1:0]          e2_bank_b_q;
-  beat_t                         e2_held_a_q;
-  beat_t                         e2_held_b_q;
-  meta_t                         e2_meta_q;
-  beat_t                         line_a_data;
-  beat_t                         line_b_data;
-  logic  [WindowDw-1:0][DwW-1:0] window;
-  logic  [CoarseDw-1:0][DwW-1:0] coarse;
+  // READ STAGE
+  logic              e2_read_q;
+  logic  [BankW-1:0] e2_bank_q;
+  meta_t             e2_meta_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,62 +148,29 @@ module hnt_cpl_log
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      e2_src_a_q  <= src_a;
-      e2_src_b_q  <= src_b;
-      e2_bank_a_q <= e1_line_q[BankW-1:0];
-      e2_bank_b_q <= line_b[BankW-1:0];
-      e2_held_a_q <= (src_a == SrcOpen) ? open_data_i : wr_data_i;
-      e2_held_b_q <= (src_b == SrcOpen) ? open_data_i : wr_data_i;
-      e2_meta_q   <= e1_meta_q;
+      e2_read_q <= e1_read_q;
+      e2_bank_q <= e1_line_q[BankW-1:0];
+      e2_meta_q <= e1_meta_q;
     end
   end
 
-  assign line_a_data = (e2_src_a_q == SrcRam) ? bank_rdata[e2_bank_a_q] : e2_held_a_q;
-  assign line_b_data = (e2_src_b_q == SrcRam) ? bank_rdata[e2_bank_b_q] : e2_held_b_q;
-  assign window      = {line_b_data, line_a_data};
+  // OUTPUT QUEUE
+  out_entry_t out_entry;
+  out_entry_t out_head;
+  logic       out_in_ready;
+  logic       out_valid;
 
   always_comb begin
-    for (int d = 0; d < CoarseDw; d++) begin
-      coarse[d] = window[5'(d+32'({e2_meta_q.shift[ShiftW-1:2], 2'b00}))];
-    end
-  end
-
-  // FINE ROTATION
-  logic       [CoarseDw-1:0][DwW-1:0] e3_coarse_q;
-  meta_t                              e3_meta_q;
-  out_entry_t                         out_entry;
-  out_entry_t                         out_head;
-  logic                               out_in_ready;
-  logic                               out_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e3_valid_q <= 1'b0;
-    end else begin
-      e3_valid_q <= e2_valid_q && !fn_reset_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (e2_valid_q) begin
-      e3_coarse_q <= coarse;
-      e3_meta_q   <= e2_meta_q;
-    end
-  end
-
-  always_comb begin
-    for (int d = 0; d < BeatDw; d++) begin
-      out_entry.beat.data[DwW*d+:DwW] = e3_coarse_q[d+32'(e3_meta_q.shift[1:0])];
-    end
-    out_entry.beat.be     = e3_meta_q.be;
-    out_entry.beat.stream = e3_meta_q.stream;
-    out_entry.beat.id     = e3_meta_q.id;
-    out_entry.beat.first  = e3_meta_q.first;
-    out_entry.beat.last   = e3_meta_q.last;
-    out_entry.beat.err    = e3_meta_q.err;
-    out_entry.free        = e3_meta_q.free;
-    out_entry.tag         = e3_meta_q.tag;
-    out_entry.chunks      = e3_meta_q.chunks;
+    out_entry.beat.data   = e2_read_q ? bank_rdata[e2_bank_q] : '0;
+    out_entry.beat.be     = e2_meta_q.be;
+    out_entry.beat.stream = e2_meta_q.stream;
+    out_entry.beat.id     = e2_meta_q.id;
+    out_entry.beat.first  = e2_meta_q.first;
+    out_entry.beat.last   = e2_meta_q.last;
+    out_entry.beat.err    = e2_meta_q.err;
+    out_entry.free        = e2_meta_q.free;
+    out_entry.tag         = e2_meta_q.tag;
+    out_entry.chunks      = e2_meta_q.chunks;
   end
 
   hnt_fifo #(
@@ -270,7 +180,7 @@ module hnt_cpl_log
       .clk        (clk),
       .rst_n      (rst_n),
       .clear_i    (fn_reset_i),
-      .in_valid_i (e3_valid_q && !fn_reset_i),
+      .in_valid_i (e2_valid_q && !fn_reset_i),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_entry),
       .out_valid_o(out_valid),
@@ -283,9 +193,7 @@ module hnt_cpl_log
   assign dma_rd_o       = out_head.beat;
 
   // DELIVERY
-  // A tag and its log space are freed when its last beat is accepted, not
-  // when its last line is read. The output queue holds beats outside the
-  // log, and counting them as free would let reservations pass the limit.
+  // A tag and its reservation are freed when its last beat is accepted
   assign free_o         = dma_rd_valid_o && dma_rd_ready_i && out_head.free;
   assign free_tag_o     = out_head.tag;
   assign free_chunks_o  = out_head.chunks;
@@ -293,9 +201,9 @@ module hnt_cpl_log
   // ASSERTIONS
 `ifndef SYNTHESIS
   out_no_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i) e3_valid_q |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i) e2_valid_q |-> out_in_ready);
   no_read_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_rd & bank_wr) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_busy_o & bank_we_i) == '0);
   rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
     dma_rd_valid_o && !dma_rd_ready_i |=> dma_rd_valid_o && $stable(

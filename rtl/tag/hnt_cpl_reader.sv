@@ -1,11 +1,10 @@
-// Per-stream delivery order, descriptor fetch and beat commands of the log reader.
+// Per-stream delivery order and beat commands of the log reader.
 module hnt_cpl_reader
   import hnt_pkg::*;
 #(
-    parameter  int unsigned CountW = 7,
-    parameter  int unsigned PosW   = 13,
-    parameter  int unsigned CntW   = 11,
-    localparam int unsigned LineAw = PosW - DwIdxW
+    parameter  int unsigned CountW   = 7,
+    parameter  int unsigned LineAw   = 9,
+    localparam int unsigned NumLines = 1 << LineAw
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -22,19 +21,15 @@ module hnt_cpl_reader
     input  logic         [  NumTags-1:0]             done_i,
     input  logic         [  NumTags-1:0]             failed_i,
     input  logic         [  NumTags-1:0]             ordered_i,
-    input  logic         [  NumTags-1:0][CountW-1:0] count_i,
-    // DESCRIPTOR READS
-    output logic                                     desc_rd_o,
-    output logic                                     desc_start_o,
-    output tag_t                                     desc_tag_o,
-    input  logic         [PosW+CntW-1:0]             desc_rdata_i,
+    // LINE CHAINS
+    input  logic         [  NumTags-1:0][LineAw-1:0] first_i,
+    input  logic         [  NumTags-1:0][CountW-1:0] linked_i,
+    input  logic         [ NumLines-1:0][LineAw-1:0] next_i,
     // BEAT COMMANDS
     output logic                                     cmd_valid_o,
     input  logic                                     cmd_ready_i,
     output logic                                     cmd_read_o,
     output logic         [   LineAw-1:0]             cmd_line_o,
-    output logic                                     cmd_two_lines_o,
-    output logic         [     DwIdxW:0]             cmd_shift_o,
     output logic         [BeatBytes-1:0]             cmd_be_o,
     output logic         [  StreamW-1:0]             cmd_stream_o,
     output logic         [   DmaIdW-1:0]             cmd_id_o,
@@ -46,14 +41,10 @@ module hnt_cpl_reader
     output logic         [   CountW-1:0]             cmd_chunks_o
 );
 
-  // Tags wait about five cycles from the pick to their descriptor, so eight
+  // Tags wait about three cycles from the pick to their first beat, so eight
   // queue entries keep single-beat tags at one per cycle
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueCw = $clog2(QueueDepth + 1);
-  // A tag's descriptors arrive last first and are put in order here. Room for
-  // two of the longest tags lets the next one be fetched while one is read.
-  localparam int unsigned DescBufDepth = 128;
-  localparam int unsigned DescBufAw = $clog2(DescBufDepth);
   localparam int unsigned BeatCntW = DmaLenW - 6;  // chunks of a 64 KB placeholder
   localparam int unsigned ListW = TagW + 1;
   localparam int unsigned OffsetW = 6;
@@ -79,16 +70,6 @@ module hnt_cpl_reader
     logic                last;
     logic [CountW-1:0]   chunks;
   } tag_entry_t;
-
-  typedef struct packed {
-    tag_t              tag;
-    logic [CountW-1:0] count;
-  } fetch_entry_t;
-
-  typedef struct packed {
-    logic [PosW-1:0] pos;
-    logic [CntW-1:0] cnt;
-  } desc_t;
 
   // STATIC TAG FIELDS
   static_t alloc_static;
@@ -185,7 +166,6 @@ module hnt_cpl_reader
   tag_t               f1_tag_q;
   logic [StreamW-1:0] f1_stream_q;
   logic [QueueCw-1:0] tag_count;
-  logic [QueueCw-1:0] fetch_count;
 
   always_comb begin
     pick_any    = 1'b0;
@@ -200,8 +180,7 @@ module hnt_cpl_reader
     end
   end
 
-  assign room = (32'(tag_count) + 32'(f1_valid_q) < QueueDepth) &&
-                (32'(fetch_count) + 32'(f1_valid_q) < QueueDepth);
+  assign room = 32'(tag_count) + 32'(f1_valid_q) < QueueDepth;
   assign pick = pick_any && room && !fn_reset_i;
   assign pick_tag = head_q[pick_stream];
 
@@ -227,18 +206,14 @@ module hnt_cpl_reader
     end
   end
 
-  // TAG AND FETCH QUEUES
-  tag_entry_t               f1_entry;
-  fetch_entry_t             f1_fetch;
-  logic         [DmaLenW:0] f1_end;
-  logic                     tag_in_ready;
-  logic                     fetch_in_ready;
-  logic                     tag_valid;
-  logic                     tag_pop;
-  tag_entry_t               cur;
-  logic                     fetch_valid;
-  logic                     fetch_pop;
-  fetch_entry_t             fetch_head;
+
+  // TAG QUEUE
+  tag_entry_t             f1_entry;
+  logic       [DmaLenW:0] f1_end;
+  logic                   tag_in_ready;
+  logic                   tag_valid;
+  logic                   tag_pop;
+  tag_entry_t             cur;
 
   assign f1_end = (DmaLenW + 1)'(picked_static.offset) + (DmaLenW + 1)'(picked_static.len) - 1'b1;
   assign f1_entry.tag = f1_tag_q;
@@ -251,8 +226,6 @@ module hnt_cpl_reader
   assign f1_entry.first = picked_static.first;
   assign f1_entry.last = picked_static.last;
   assign f1_entry.chunks = picked_static.chunks;
-  assign f1_fetch.tag = f1_tag_q;
-  assign f1_fetch.count = count_i[f1_tag_q];
 
   hnt_fifo #(
       .data_t(tag_entry_t),
@@ -270,137 +243,33 @@ module hnt_cpl_reader
       .count_o    (tag_count)
   );
 
-  // Failed tags deliver undefined data, so their descriptors are not read
-  hnt_fifo #(
-      .data_t(fetch_entry_t),
-      .Depth (QueueDepth)
-  ) u_fetch_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (fn_reset_i),
-      .in_valid_i (f1_valid_q && !f1_entry.failed && !fn_reset_i),
-      .in_ready_o (fetch_in_ready),
-      .in_data_i  (f1_fetch),
-      .out_valid_o(fetch_valid),
-      .out_ready_i(fetch_pop),
-      .out_data_o (fetch_head),
-      .count_o    (fetch_count)
-  );
-
-  // DESCRIPTOR FETCH
-  // The chain of a tag runs from its last record back to its first. Each
-  // tag takes its place in the order buffer when its fetch starts, and the
-  // descriptors are written there from the top down.
-  logic                     desc_read;
-  logic                     desc_start;
-  logic                     desc_read_q;
-  logic  [      CountW-1:0] fetch_index_q;
-  logic  [     DescBufAw:0] buf_alloc_q;
-  logic  [     DescBufAw:0] buf_read_q;
-  logic  [     DescBufAw:0] buf_used;
-  logic  [   DescBufAw-1:0] widx;
-  logic  [   DescBufAw-1:0] widx_q;
-  logic  [DescBufDepth-1:0] buf_valid_q;
-  desc_t [DescBufDepth-1:0] buf_q;
-  logic                     desc_valid;
-  logic                     desc_pop;
-  desc_t                    desc_head;
-
-  assign buf_used = buf_alloc_q - buf_read_q;
-  assign desc_start = (fetch_index_q == '0);
-  assign desc_read  = fetch_valid && !fn_reset_i &&
-                      (!desc_start || 32'(buf_used) + 32'(fetch_head.count) <= DescBufDepth);
-  assign fetch_pop = desc_read && (fetch_index_q == fetch_head.count - 1'b1);
-  assign widx       = desc_start ? DescBufAw'(buf_alloc_q) + DescBufAw'(fetch_head.count - 1'b1) :
-                      widx_q - 1'b1;
-
-  assign desc_rd_o = desc_read;
-  assign desc_start_o = desc_start;
-  assign desc_tag_o = fetch_head.tag;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_index_q <= '0;
-      desc_read_q   <= 1'b0;
-      widx_q        <= '0;
-      buf_alloc_q   <= '0;
-    end else if (fn_reset_i) begin
-      fetch_index_q <= '0;
-      desc_read_q   <= 1'b0;
-      buf_alloc_q   <= '0;
-    end else begin
-      desc_read_q <= desc_read;
-      if (desc_read) begin
-        fetch_index_q <= fetch_pop ? '0 : fetch_index_q + 1'b1;
-        widx_q        <= widx;
-      end
-      if (desc_read && desc_start) begin
-        buf_alloc_q <= buf_alloc_q + (DescBufAw + 1)'(fetch_head.count);
-      end
-    end
-  end
-
-  // ORDER BUFFER
-  assign desc_valid = buf_valid_q[DescBufAw'(buf_read_q)];
-  assign desc_head  = buf_q[DescBufAw'(buf_read_q)];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_valid_q <= '0;
-      buf_read_q  <= '0;
-    end else if (fn_reset_i) begin
-      buf_valid_q <= '0;
-      buf_read_q  <= '0;
-    end else begin
-      if (desc_read_q) begin
-        buf_valid_q[widx_q] <= 1'b1;
-      end
-      if (desc_pop) begin
-        buf_valid_q[DescBufAw'(buf_read_q)] <= 1'b0;
-        buf_read_q <= buf_read_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (desc_read_q) begin
-      buf_q[widx_q] <= desc_rdata_i;
-    end
-  end
-
   // BEAT COMMANDS
-  // Beat k of a tag covers host chunk k. Every completion but the last ends
-  // on a chunk boundary, so the DWs of one chunk sit in one descriptor.
+  // Beat k of a tag carries host chunk k, which is the k-th line chained to
+  // the tag. A tag starts only when all its lines are chained, because a line
+  // is freed when its read issues and its link must not change before the
+  // next beat has followed it. A failed tag gets no further lines, so its
+  // beats read and free the lines it has and deliver the rest without a read.
   logic [  BeatCntW-1:0] beat_q;
-  logic                  in_desc_q;
-  logic [      PosW-1:0] pos_q;
-  logic [      CntW-1:0] left_q;
+  logic [    LineAw-1:0] line_q;
   logic [NumStreams-1:0] req_failed_q;
   logic                  last_beat;
   logic [   OffsetW-1:0] lo;
   logic [   OffsetW-1:0] hi;
-  logic [    DwIdxW-1:0] first_dw;
-  logic [    DwCntW-1:0] beat_dw;
-  logic                  need_desc;
-  logic [      PosW-1:0] pos;
-  logic [      CntW-1:0] left;
+  logic                  has_line;
+  logic [    LineAw-1:0] line;
   logic                  fire;
   logic                  req_last;
 
   assign last_beat   = (beat_q == cur.last_beat);
   assign lo          = (beat_q == '0) ? cur.offset : '0;
   assign hi          = last_beat ? cur.end_offset : '1;
-  assign first_dw    = lo[OffsetW-1:2];
-  assign beat_dw     = DwCntW'(hi[OffsetW-1:2]) - DwCntW'(first_dw) + 1'b1;
-  assign need_desc   = !cur.failed && !in_desc_q;
-  assign pos         = in_desc_q ? pos_q : desc_head.pos;
-  assign left        = in_desc_q ? left_q : desc_head.cnt;
+  assign has_line    = BeatCntW'(linked_i[cur.tag]) > beat_q;
+  assign line        = (beat_q == '0) ? first_i[cur.tag] : next_i[line_q];
   assign req_last    = cur.last && last_beat;
 
-  assign cmd_valid_o = tag_valid && (!need_desc || desc_valid) && !fn_reset_i;
+  assign cmd_valid_o = tag_valid && (cur.failed || linked_i[cur.tag] == cur.chunks) && !fn_reset_i;
   assign fire        = cmd_valid_o && cmd_ready_i;
   assign tag_pop     = fire && last_beat;
-  assign desc_pop    = fire && need_desc;
 
   always_comb begin
     for (int b = 0; b < BeatBytes; b++) begin
@@ -408,35 +277,28 @@ module hnt_cpl_reader
     end
   end
 
-  assign cmd_read_o      = !cur.failed;
-  assign cmd_line_o      = pos[PosW-1:DwIdxW];
-  assign cmd_two_lines_o = (DwCntW'(pos[DwIdxW-1:0]) + beat_dw) > DwCntW'(BeatDw);
-  assign cmd_shift_o     = (DwIdxW + 1)'(pos[DwIdxW-1:0]) - (DwIdxW + 1)'(first_dw);
-  assign cmd_stream_o    = cur.stream;
-  assign cmd_id_o        = cur.id;
-  assign cmd_first_o     = cur.first && (beat_q == '0);
-  assign cmd_last_o      = req_last;
-  assign cmd_err_o       = cur.failed || (req_last && req_failed_q[cur.stream]);
-  assign cmd_free_o      = last_beat;
-  assign cmd_tag_o       = cur.tag;
-  assign cmd_chunks_o    = cur.chunks;
+  assign cmd_read_o   = has_line;
+  assign cmd_line_o   = line;
+  assign cmd_stream_o = cur.stream;
+  assign cmd_id_o     = cur.id;
+  assign cmd_first_o  = cur.first && (beat_q == '0);
+  assign cmd_last_o   = req_last;
+  assign cmd_err_o    = cur.failed || (req_last && req_failed_q[cur.stream]);
+  assign cmd_free_o   = last_beat;
+  assign cmd_tag_o    = cur.tag;
+  assign cmd_chunks_o = cur.chunks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q       <= '0;
-      in_desc_q    <= 1'b0;
-      pos_q        <= '0;
-      left_q       <= '0;
+      line_q       <= '0;
       req_failed_q <= '0;
     end else if (fn_reset_i) begin
       beat_q       <= '0;
-      in_desc_q    <= 1'b0;
       req_failed_q <= '0;
     end else if (fire) begin
-      beat_q    <= last_beat ? '0 : beat_q + 1'b1;
-      in_desc_q <= !cur.failed && (left != CntW'(beat_dw));
-      pos_q     <= pos + PosW'(beat_dw);
-      left_q    <= left - CntW'(beat_dw);
+      beat_q <= last_beat ? '0 : beat_q + 1'b1;
+      line_q <= line;
       if (req_last) begin
         req_failed_q[cur.stream] <= 1'b0;
       end else if (cur.failed) begin
@@ -447,20 +309,14 @@ module hnt_cpl_reader
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  queues_no_overrun :
+  queue_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i) f1_valid_q |-> tag_in_ready);
+  lines_within_read :
   assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
-    f1_valid_q |-> tag_in_ready && fetch_in_ready);
-  order_buffer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(buf_used) <= DescBufDepth);
-  order_buffer_free_slot :
+    tag_valid |-> linked_i[cur.tag] <= cur.chunks);
+  done_tag_has_lines :
   assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
-    desc_read_q |-> !buf_valid_q[widx_q]);
-  chunk_in_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fire && !cur.failed |-> CntW'(beat_dw) <= left);
-  descriptor_used_up :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fire && !cur.failed && last_beat |-> CntW'(beat_dw) == left);
+    tag_valid && !cur.failed |-> done_i[cur.tag]);
   tag_deliverable :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick |-> done_i[pick_tag] || failed_i[pick_tag]);

@@ -18,7 +18,7 @@ module hnt_tag_cpl
     output logic                           tag_req_ready_o,
     input  hnt_tag_req_t                   tag_req_i,
     output tag_t                           tag_gnt_o,
-    input  logic             [  Lanes-1:0] rd_sent_valid_i,  // slot 0 is the older read
+    input  logic             [  Lanes-1:0] rd_sent_valid_i,   // slot 0 is the older read
     input  tag_t             [  Lanes-1:0] rd_sent_tag_i,
     // COMPLETIONS
     input  logic                           seg_beat_valid_i,
@@ -32,20 +32,19 @@ module hnt_tag_cpl
     output hnt_dma_rd_data_t               dma_rd_o,
     // STATUS
     output logic                           tags_pending_o,
-    output logic                           tags_busy_o,  // live or in quarantine
+    output logic                           tags_busy_o,       // live or in quarantine
     output hnt_err_evt_t     [  Lanes-1:0] err_o,
     output hnt_err_evt_t                   timeout_err_o,
     output logic                           fn_idle_o
 );
 
   localparam int unsigned LineAw = 9;  // 512 lines of 64 bytes
-  localparam int unsigned PosW = LineAw + DwIdxW;
-  localparam int unsigned PtrW = PosW + 1;
+  localparam int unsigned NumLines = 1 << LineAw;
+  localparam int unsigned Banks = 8;
+  localparam int unsigned BankAw = LineAw - $clog2(Banks);
   localparam int unsigned RemW = 13;  // bytes left of a read TLP, up to 4,096
   localparam int unsigned NaW = 7;  // Lower Address bits tracked
-  localparam int unsigned CountW = 7;  // completions of one tag, up to 65
-  localparam int unsigned CmtDepth = 1024;  // records and descriptors, one per reserved chunk
-  localparam int unsigned RecW = $clog2(CmtDepth) + 1;
+  localparam int unsigned CountW = 7;  // completions or lines of one tag, up to 65
   localparam int unsigned CntW = TlpDwW;  // DWs of one completion
 
   // CONFIGURATION
@@ -101,6 +100,7 @@ module hnt_tag_cpl
   tag_t                                   next_tag;
   logic                                   next_valid;
   logic                                   space_ok;
+  logic                                   next_held;
   logic                                   grant;
   logic                                   alloc_q;
   tag_t                                   alloc_tag_q;
@@ -133,7 +133,7 @@ module hnt_tag_cpl
   rid_t                                   alloc_rid_q;
   logic                                   timeout;
 
-  assign tag_req_ready_o = next_valid && space_ok && !fn_reset_i;
+  assign tag_req_ready_o = next_valid && space_ok && !next_held && !fn_reset_i;
   assign tag_gnt_o       = next_tag;
   assign grant           = tag_req_valid_i && tag_req_ready_o;
 
@@ -204,13 +204,6 @@ module hnt_tag_cpl
   );
 
   // COMPLETION CHECKS
-  logic  [Lanes-1:0]             cmt_valid;
-  tag_t  [Lanes-1:0]             cmt_tag;
-  logic  [Lanes-1:0]             cmt_first;
-  logic  [Lanes-1:0][  RecW-1:0] cmt_rec;
-  logic  [Lanes-1:0][  PosW-1:0] cmt_pos;
-  logic  [Lanes-1:0][  CntW-1:0] cmt_cnt;
-  logic  [ PtrW-1:0]             head;
   beat_t                         app_data;
   logic  [Lanes-1:0]             app_en;
   logic  [Lanes-1:0][DwIdxW-1:0] app_first;
@@ -218,15 +211,14 @@ module hnt_tag_cpl
   logic  [Lanes-1:0]             app_sop;
   logic  [Lanes-1:0]             app_eop;
   logic  [Lanes-1:0]             app_drop;
-  logic  [Lanes-1:0][  PosW-1:0] app_pos;
+  tag_t  [Lanes-1:0]             app_tag;
+  logic  [Lanes-1:0][DwIdxW-1:0] app_start;
 
   hnt_cpl_check #(
       .RemW  (RemW),
       .CountW(CountW),
       .NaW   (NaW),
-      .PosW  (PosW),
-      .CntW  (CntW),
-      .RecW  (RecW)
+      .CntW  (CntW)
   ) u_check (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -255,13 +247,6 @@ module hnt_tag_cpl
       .upd_count_o     (upd_count),
       .upd_ro_o        (upd_ro),
       .stamp_o         (stamp),
-      .cmt_valid_o     (cmt_valid),
-      .cmt_tag_o       (cmt_tag),
-      .cmt_first_o     (cmt_first),
-      .cmt_rec_o       (cmt_rec),
-      .cmt_pos_o       (cmt_pos),
-      .cmt_cnt_o       (cmt_cnt),
-      .head_o          (head),
       .app_data_o      (app_data),
       .app_en_o        (app_en),
       .app_first_o     (app_first),
@@ -269,45 +254,15 @@ module hnt_tag_cpl
       .app_sop_o       (app_sop),
       .app_eop_o       (app_eop),
       .app_drop_o      (app_drop),
-      .app_pos_o       (app_pos),
+      .app_tag_o       (app_tag),
+      .app_start_o     (app_start),
       .err_o           (err_o)
-  );
-
-  // DESCRIPTORS
-  logic [  NumTags-1:0][RecW-1:0] first_rec;
-  logic                           desc_rd;
-  logic                           desc_start;
-  tag_t                           desc_tag;
-  logic [PosW+CntW-1:0]           desc_rdata;
-
-  hnt_cpl_desc #(
-      .RingDepth(CmtDepth),
-      .PosW     (PosW),
-      .CntW     (CntW)
-  ) u_desc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cmt_valid_i(cmt_valid),
-      .cmt_tag_i  (cmt_tag),
-      .cmt_rec_i  (cmt_rec),
-      .cmt_first_i(cmt_first),
-      .cmt_pos_i  (cmt_pos),
-      .cmt_cnt_i  (cmt_cnt),
-      .first_o    (first_rec),
-      .rd_i       (desc_rd),
-      .rd_start_i (desc_start),
-      .rd_tag_i   (desc_tag),
-      .rdata_o    (desc_rdata)
   );
 
   // SPACE
   hnt_cpl_space #(
-      .RemW    (RemW),
       .CountW  (CountW),
-      .NaW     (NaW),
-      .PosW    (PosW),
-      .CntW    (CntW),
-      .CmtDepth(CmtDepth)
+      .NumLines(NumLines)
   ) u_space (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -317,49 +272,74 @@ module hnt_tag_cpl
       .chunks_o     (alloc_chunks),
       .alloc_i      (alloc_q),
       .alloc_req_i  (alloc_req_q),
-      .cmt_valid_i  (cmt_valid),
-      .cmt_tag_i    (cmt_tag),
-      .cmt_cnt_i    (cmt_cnt),
-      .head_i       (head),
-      .live_i       (live),
-      .first_i      (first_rec),
-      .rem_i        (rem),
-      .na_i         (na),
-      .count_i      (count),
       .free_i       (free),
-      .free_tag_i   (free_tag),
       .free_chunks_i(free_chunks)
   );
 
-  // APPEND WRITER
-  logic  [ Lanes-1:0][PosW-1:0] seg_pos;
-  logic                         wr_en;
-  logic  [LineAw-1:0]           wr_line;
-  beat_t                        wr_data;
-  logic  [LineAw-1:0]           open_line;
-  beat_t                        open_data;
-  logic  [  PtrW-1:0]           app_head;
+  // LINE ASSEMBLY
+  logic                rewind;
+  logic  [  Lanes-1:0] commit;
+  logic  [2*Lanes-1:0] slot_valid;
+  tag_t  [2*Lanes-1:0] slot_tag;
+  beat_t [2*Lanes-1:0] slot_data;
 
-  hnt_append #(
-      .LineAw(LineAw)
-  ) u_append (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (fn_reset_i),
-      .data_i     (app_data),
-      .seg_en_i   (app_en),
-      .seg_first_i(app_first),
-      .seg_cnt_i  (app_cnt),
-      .seg_sop_i  (app_sop),
-      .seg_eop_i  (app_eop),
-      .seg_drop_i (app_drop),
-      .seg_pos_o  (seg_pos),
-      .wr_en_o    (wr_en),
-      .wr_line_o  (wr_line),
-      .wr_data_o  (wr_data),
-      .open_line_o(open_line),
-      .open_data_o(open_data),
-      .head_o     (app_head)
+  hnt_cpl_lines u_lines (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fn_reset_i  (fn_reset_i),
+      .data_i      (app_data),
+      .en_i        (app_en),
+      .sop_i       (app_sop),
+      .eop_i       (app_eop),
+      .drop_i      (app_drop),
+      .first_i     (app_first),
+      .cnt_i       (app_cnt),
+      .tag_i       (app_tag),
+      .start_i     (app_start),
+      .rewind_o    (rewind),
+      .commit_o    (commit),
+      .slot_valid_o(slot_valid),
+      .slot_tag_o  (slot_tag),
+      .slot_data_o (slot_data)
+  );
+
+  // LINE STORE
+  logic  [   Banks-1:0]             rd_busy;
+  logic                             rd_free;
+  logic  [  LineAw-1:0]             rd_free_line;
+  logic  [   Banks-1:0]             bank_we;
+  logic  [   Banks-1:0][BankAw-1:0] bank_addr;
+  beat_t [   Banks-1:0]             bank_wdata;
+  logic  [ NumTags-1:0][LineAw-1:0] first_line;
+  logic  [ NumTags-1:0][CountW-1:0] linked;
+  logic  [NumLines-1:0][LineAw-1:0] next_line;
+
+  hnt_cpl_store #(
+      .CountW(CountW)
+  ) u_store (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fn_reset_i    (fn_reset_i),
+      .rewind_i      (rewind),
+      .commit_i      (commit),
+      .slot_valid_i  (slot_valid),
+      .slot_tag_i    (slot_tag),
+      .slot_data_i   (slot_data),
+      .alloc_i       (alloc_q),
+      .alloc_tag_i   (alloc_tag_q),
+      .live_i        (live),
+      .failed_i      (failed),
+      .query_tag_i   (next_tag),
+      .query_held_o  (next_held),
+      .rd_busy_i     (rd_busy),
+      .rd_free_i     (rd_free),
+      .rd_free_line_i(rd_free_line),
+      .bank_we_o     (bank_we),
+      .bank_addr_o   (bank_addr),
+      .bank_wdata_o  (bank_wdata),
+      .first_o       (first_line),
+      .linked_o      (linked),
+      .next_o        (next_line)
   );
 
   // READER
@@ -367,8 +347,6 @@ module hnt_tag_cpl
   logic                 cmd_ready;
   logic                 cmd_read;
   logic [   LineAw-1:0] cmd_line;
-  logic                 cmd_two_lines;
-  logic [     DwIdxW:0] cmd_shift;
   logic [BeatBytes-1:0] cmd_be;
   logic [  StreamW-1:0] cmd_stream;
   logic [   DmaIdW-1:0] cmd_id;
@@ -381,74 +359,67 @@ module hnt_tag_cpl
 
   hnt_cpl_reader #(
       .CountW(CountW),
-      .PosW  (PosW),
-      .CntW  (CntW)
+      .LineAw(LineAw)
   ) u_reader (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fn_reset_i     (fn_reset_i),
-      .alloc_i        (alloc_q && !fn_reset_i),
-      .alloc_tag_i    (alloc_tag_q),
-      .alloc_req_i    (alloc_req_q),
-      .alloc_chunks_i (alloc_chunks),
-      .done_i         (done),
-      .failed_i       (failed),
-      .ordered_i      (ordered),
-      .count_i        (count),
-      .desc_rd_o      (desc_rd),
-      .desc_start_o   (desc_start),
-      .desc_tag_o     (desc_tag),
-      .desc_rdata_i   (desc_rdata),
-      .cmd_valid_o    (cmd_valid),
-      .cmd_ready_i    (cmd_ready),
-      .cmd_read_o     (cmd_read),
-      .cmd_line_o     (cmd_line),
-      .cmd_two_lines_o(cmd_two_lines),
-      .cmd_shift_o    (cmd_shift),
-      .cmd_be_o       (cmd_be),
-      .cmd_stream_o   (cmd_stream),
-      .cmd_id_o       (cmd_id),
-      .cmd_first_o    (cmd_first),
-      .cmd_last_o     (cmd_last),
-      .cmd_err_o      (cmd_err),
-      .cmd_free_o     (cmd_free),
-      .cmd_tag_o      (cmd_tag),
-      .cmd_chunks_o   (cmd_chunks)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fn_reset_i    (fn_reset_i),
+      .alloc_i       (alloc_q && !fn_reset_i),
+      .alloc_tag_i   (alloc_tag_q),
+      .alloc_req_i   (alloc_req_q),
+      .alloc_chunks_i(alloc_chunks),
+      .done_i        (done),
+      .failed_i      (failed),
+      .ordered_i     (ordered),
+      .first_i       (first_line),
+      .linked_i      (linked),
+      .next_i        (next_line),
+      .cmd_valid_o   (cmd_valid),
+      .cmd_ready_i   (cmd_ready),
+      .cmd_read_o    (cmd_read),
+      .cmd_line_o    (cmd_line),
+      .cmd_be_o      (cmd_be),
+      .cmd_stream_o  (cmd_stream),
+      .cmd_id_o      (cmd_id),
+      .cmd_first_o   (cmd_first),
+      .cmd_last_o    (cmd_last),
+      .cmd_err_o     (cmd_err),
+      .cmd_free_o    (cmd_free),
+      .cmd_tag_o     (cmd_tag),
+      .cmd_chunks_o  (cmd_chunks)
   );
 
   hnt_cpl_log #(
-      .CountW(CountW),
-      .LineAw(LineAw)
+      .CountW(CountW)
   ) u_log (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fn_reset_i     (fn_reset_i),
-      .wr_en_i        (wr_en),
-      .wr_line_i      (wr_line),
-      .wr_data_i      (wr_data),
-      .open_line_i    (open_line),
-      .open_data_i    (open_data),
-      .cmd_valid_i    (cmd_valid),
-      .cmd_ready_o    (cmd_ready),
-      .cmd_read_i     (cmd_read),
-      .cmd_line_i     (cmd_line),
-      .cmd_two_lines_i(cmd_two_lines),
-      .cmd_shift_i    (cmd_shift),
-      .cmd_be_i       (cmd_be),
-      .cmd_stream_i   (cmd_stream),
-      .cmd_id_i       (cmd_id),
-      .cmd_first_i    (cmd_first),
-      .cmd_last_i     (cmd_last),
-      .cmd_err_i      (cmd_err),
-      .cmd_free_i     (cmd_free),
-      .cmd_tag_i      (cmd_tag),
-      .cmd_chunks_i   (cmd_chunks),
-      .dma_rd_valid_o (dma_rd_valid_o),
-      .dma_rd_ready_i (dma_rd_ready_i),
-      .dma_rd_o       (dma_rd_o),
-      .free_o         (free),
-      .free_tag_o     (free_tag),
-      .free_chunks_o  (free_chunks)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fn_reset_i    (fn_reset_i),
+      .bank_we_i     (bank_we),
+      .bank_addr_i   (bank_addr),
+      .bank_wdata_i  (bank_wdata),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_ready_o   (cmd_ready),
+      .cmd_read_i    (cmd_read),
+      .cmd_line_i    (cmd_line),
+      .cmd_be_i      (cmd_be),
+      .cmd_stream_i  (cmd_stream),
+      .cmd_id_i      (cmd_id),
+      .cmd_first_i   (cmd_first),
+      .cmd_last_i    (cmd_last),
+      .cmd_err_i     (cmd_err),
+      .cmd_free_i    (cmd_free),
+      .cmd_tag_i     (cmd_tag),
+      .cmd_chunks_i  (cmd_chunks),
+      .rd_busy_o     (rd_busy),
+      .rd_free_o     (rd_free),
+      .rd_free_line_o(rd_free_line),
+      .dma_rd_valid_o(dma_rd_valid_o),
+      .dma_rd_ready_i(dma_rd_ready_i),
+      .dma_rd_o      (dma_rd_o),
+      .free_o        (free),
+      .free_tag_o    (free_tag),
+      .free_chunks_o (free_chunks)
   );
 
   // STATUS
@@ -473,29 +444,6 @@ module hnt_tag_cpl
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The append writer must place each accepted completion where the checks
-  // expected it and count committed DWs as the checks did, a cycle later.
-  logic [1:0] clear_hist_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_hist_q <= '1;
-    end else begin
-      clear_hist_q <= {clear_hist_q[0], fn_reset_i};
-    end
-  end
-
-  append_pos_lane0 :
-  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
-    app_en[0] && app_sop[0] |-> seg_pos[0] == app_pos[0]);
-  append_pos_lane1 :
-  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
-    app_en[1] && app_sop[1] |-> seg_pos[1] == app_pos[1]);
-  append_head :
-  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i ||
-    |clear_hist_q) app_head == $past(
-      head
-  ));
   // The requester may withdraw a request that waits for its grant while a
   // configuration change is pending or when the function reset starts. The
   // grant and the reservation follow only from the handshake cycle.

@@ -4,7 +4,6 @@ module tb_hnt_tag_cpl;
 
   localparam int unsigned TimeoutShift = 12;
   localparam rid_t OwnRid = 16'h0a18;
-  localparam int unsigned LogLimitDw = 8176;
 
   // COMPLETIONS ON THE LINK
   class cpl_c;
@@ -56,8 +55,8 @@ module tb_hnt_tag_cpl;
   logic                           tag_req_ready;
   hnt_tag_req_t                   tag_req;
   tag_t                           tag_gnt;
-  logic [Lanes-1:0]               rd_sent_valid;
-  tag_t [Lanes-1:0]               rd_sent_tag;
+  logic             [  Lanes-1:0] rd_sent_valid;
+  tag_t             [  Lanes-1:0] rd_sent_tag;
   logic                           seg_beat_valid;
   beat_t                          seg_data;
   hnt_rx_seg_t      [  Lanes-1:0] seg;
@@ -295,17 +294,17 @@ module tb_hnt_tag_cpl;
   // TAG REQUEST DRIVER
   // While a change is pending the requester may withdraw a request that waits for its grant,
   // and may present it again split at a smaller MRRS.
-  bit req_enable;
+  bit   req_enable;
   rid_t requester_rid;  // ID the requester builds its read headers with
-  bit ext_prev;
-  int max_tag;
-  bit pend_auto;  // random pending windows
-  bit force_withdraw;  // withdraw every waiting request while pending
-  bit req_waited;  // the last cycle's request was not granted
-  bit pend_seen;
-  int withdraw_left;
-  int withdraw_count;
-  int resplit_count;
+  bit   ext_prev;
+  int   max_tag;
+  bit   pend_auto;  // random pending windows
+  bit   force_withdraw;  // withdraw every waiting request while pending
+  bit   req_waited;  // the last cycle's request was not granted
+  bit   pend_seen;
+  int   withdraw_left;
+  int   withdraw_count;
+  int   resplit_count;
 
   task automatic resplit_head();
     tlp_c   t;
@@ -783,7 +782,8 @@ module tb_hnt_tag_cpl;
     if (rst_n && !fn_reset) begin
       for (int s = 0; s < NumStreams; s++) begin
         if (stream_q[s].size() > 0 && stream_q[s][0].grant_cycle + 3 <= cycle && !tags_busy) begin
-          $error("tags busy low while TLP %0d of stream %0d is outstanding", stream_q[s][0].index, s);
+          $error("tags busy low while TLP %0d of stream %0d is outstanding", stream_q[s][0].index,
+                 s);
           errors++;
         end
       end
@@ -1048,7 +1048,7 @@ module tb_hnt_tag_cpl;
     end
     wait_all_granted(200);
 
-    // reserved DWs are 4 + 7 * 1024 + 1004 = 8176, so nothing more fits
+    // reserved lines are 1 + 7 * 64 + 63 = 512, so nothing more fits
     add_request(64'h30000, 16, 0, 4096, 1'b0);
     late_read = last_req();
     wait_cycles(200);
@@ -1139,7 +1139,8 @@ module tb_hnt_tag_cpl;
     cfg_next.ext_tag_en = 1'b1;
     wait_cycles(2);
 
-    // reserve 8,172 of 8,176 DWs, then offer 16 DWs and withdraw them while pending
+    // reserve 511 of 512 lines, then offer a read of two lines and withdraw it
+    // while pending
     ready_pct = 0;
     held.delete();
     for (int i = 0; i < 7; i++) begin
@@ -1153,17 +1154,17 @@ module tb_hnt_tag_cpl;
       held[i].hold = 1'b1;
     end
     wait_all_granted(200);
-    add_request(64'h60_0000, 64, 0, 4096, 1'b0);
+    add_request(64'h60_0020, 64, 0, 4096, 1'b0);
     over           = last_req();
     cfg_pend       = 1'b1;
     force_withdraw = 1'b1;
     wait_cycles(200);
     if (over.tag >= 0) begin
-      $error("16 DWs granted with 4 DWs free");
+      $error("two lines granted with one line free");
       errors++;
     end
 
-    // take the refused read away while it is withdrawn, the 4 DWs left must still fit
+    // take the refused read away while it is withdrawn, the line left must still fit
     while (tag_req_valid) begin
       @(posedge clk);
     end
@@ -1177,7 +1178,7 @@ module tb_hnt_tag_cpl;
     while (fits.tag < 0) begin
       @(posedge clk);
       if (++waited > 50) begin
-        $fatal(1, "the last 4 DWs of the log were not granted after withdrawals");
+        $fatal(1, "the last line of the log was not granted after withdrawals");
       end
     end
     wait_cycles(200);
@@ -1213,12 +1214,12 @@ module tb_hnt_tag_cpl;
       end
     end
 
-    // reserved DWs are 4 * 16 + 7 * 1024 + 944 = 8176
+    // reserved lines are 4 + 7 * 64 + 60 = 512
     for (int i = 0; i < 7; i++) begin
       add_request(64'h10000 + 4096 * i, 4096, 1 + i % 3, 4096, 1'b0);
       big.push_back(last_req());
     end
-    add_request(64'h20000, 3776, 3, 4096, 1'b0);
+    add_request(64'h20000, 3840, 3, 4096, 1'b0);
     big.push_back(last_req());
     foreach (big[i]) begin
       big[i].hold = 1'b1;
@@ -1262,7 +1263,7 @@ module tb_hnt_tag_cpl;
       errors++;
     end
     if (late_read.tag < 0 || next_read.tag < 0) begin
-      $error("64 DWs freed, and reads of 16 and 48 DWs were not both granted");
+      $error("four lines freed, and reads of one and three lines were not both granted");
       errors++;
     end
     if (extra_read.tag >= 0) begin
@@ -1442,15 +1443,17 @@ module tb_hnt_tag_cpl;
 
   // Function reset with many tags outstanding, then late_read completions
   task automatic test_fn_reset();
-    tlp_c   old      [$];
+    tlp_c   old       [$];
     tlp_c   t;
     bit     idle_seen;
     longint reset_end;
     ready_pct    = 0;
     host_latency = 40;
     rcb          = 0;
+    // Reads of up to 64 bytes take at most two log lines each, so all 200
+    // are outstanding at once
     for (int i = 0; i < 200; i++) begin
-      add_request(rand_addr(), 1 + $urandom_range(255), $urandom_range(3), 4096, 1'b0);
+      add_request(rand_addr(), 1 + $urandom_range(63), $urandom_range(3), 4096, 1'b0);
     end
     old = req_q;
     foreach (old[i]) begin
@@ -1538,7 +1541,7 @@ module tb_hnt_tag_cpl;
     host_latency = 10;
     rcb          = 64;
 
-    req_enable = 1'b0;
+    req_enable   = 1'b0;
     wait_cycles(5);
     #1;
     rst_n = 1'b0;
@@ -1667,6 +1670,22 @@ module tb_hnt_tag_cpl;
     fake.len   = 32;
     link_q.push_back(expect_event(make_cpl(fake, fake.addr, 32, 32), ErrUnexpCpl));
     wait_cycles(50);
+
+    // A part other than the last that ends inside a 64-byte line breaks the
+    // split rule, so it is unexpected and the read fails. The rest of the
+    // read is then dropped without a trace.
+    for (int lane_pair = 0; lane_pair < 2; lane_pair++) begin
+      add_request(64'h1_6100 + 64'h100 * lane_pair, 128, 2, 512, 1'b0);
+      t      = last_req();
+      t.lost = 1'b1;
+      t.fail = 1'b1;
+      wait_sent(t);
+      c = make_cpl(t, t.addr, 32 + 16 * lane_pair, 128);
+      link_q.push_back(expect_event(c, ErrUnexpCpl));
+      c = make_cpl(t, t.addr + 32 + 16 * lane_pair, 96 - 16 * lane_pair, 96 - 16 * lane_pair);
+      link_q.push_back(c);
+      wait_drained(2000);
+    end
 
     // malformed first part in lane 0 with the second part in lane 1
     add_request(64'h1_603c, 8, 1, 512, 1'b0);
@@ -1869,6 +1888,45 @@ module tb_hnt_tag_cpl;
     end
   endtask
 
+  // Short reads that cross a 64-byte boundary take two lines for a few
+  // bytes, so two such completions in a beat write four lines. First every
+  // tag holds one, with the whole log reserved, and all their completions
+  // arrive back to back. Then a stream of them runs with read data stalls.
+  task automatic test_lines();
+    tlp_c held[$];
+    ready_pct      = 100;
+    host_latency   = 4;
+    rcb            = 4096;  // one completion per read
+    random_order   = 1'b1;
+    reorder_window = 0;
+    for (int i = 0; i < int'(NumTags); i++) begin
+      add_request(64'h80_0000 + 128 * i + 60 - 4 * (i % 4), 8 + 4 * (i % 3), i % 4, 512, 1'b0);
+      held.push_back(last_req());
+      held[i].hold = 1'b1;
+    end
+    wait_all_granted(2000);
+    wait_cycles(20);
+    foreach (held[i]) begin
+      held[i].hold = 1'b0;
+    end
+    wait_drained(20000);
+
+    ready_pct = 60;
+    rcb       = 0;
+    for (int i = 0; i < 800; i++) begin
+      longint base;
+      base = 64'ha0_0000 + 64 * i;
+      if ($urandom_range(3) == 0) begin
+        add_request(base + $urandom_range(63), 1 + $urandom_range(200), $urandom_range(3), 128,
+                    1'b0);
+      end else begin
+        add_request(base + 64 - $urandom_range(1, 12), 2 + $urandom_range(14), $urandom_range(3),
+                    512, 1'b0);
+      end
+    end
+    wait_drained(100000);
+  endtask
+
   task automatic run_test(string name);
     if (name == "dr1") begin
       test_dr1();
@@ -1902,6 +1960,8 @@ module tb_hnt_tag_cpl;
       test_reset_grant(delay);
     end else if (name == "errors") begin
       test_errors();
+    end else if (name == "lines") begin
+      test_lines();
     end else if (name == "rid_change") begin
       test_rid_change();
     end else if (name == "throughput") begin
