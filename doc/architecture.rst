@@ -239,18 +239,25 @@ completions, so up to four lines leave in one cycle.
 Lines wait in a 16-entry write buffer (``hnt_cpl_store``) until their
 completion ends, and a nullified or malformed completion rewinds the buffer
 to drop them. Final lines leave the buffer in order, up to four a cycle, each
-into a bank that has a free line and is not read in that cycle. Each bank
-keeps a bitmap of its free lines and a registered pick of the lowest free one,
-so a line is taken without a search. The store links the lines of a tag into
-a chain in address order (first line per tag, next line per line, count per
-tag). A line whose read has failed or whose tag was granted again (a use bit
-per tag) is dropped instead of written.
+into a bank that has a free line and that the reader will not read in the
+next cycle, and the bank write itself takes place in that next cycle from
+registers. Each bank keeps a bitmap of its free lines and a registered pick of
+the lowest free one, so a line is taken without a search. The choice of banks
+looks at no tag state. A cycle later the store links each line into its
+tag's chain in address order (first line per tag, next line per line, count
+per tag), or gives it back to its bank when its read has failed or ended. A
+tag is not granted again while a line of it waits in the buffer, so a line
+is never chained into a later read of the same tag.
 
 The reader starts a tag only when all its lines are chained, or when it has
 failed, and then follows the chain, one line per beat, so beat k of a read is
-the k-th line of the tag and needs no realignment. A line is freed to its bank
-when its read is issued, because the beat then lives in the output queue. A
-failed tag delivers error beats, reading and freeing the lines it has. A read
+the k-th line of the tag and needs no realignment. A beat command waits one
+cycle in a command stage before it issues, so the bank of the next read is
+known from registers. When the output queue may be full, that bank is not
+held back from writes, and a read that meets a write waits a cycle. A line is
+freed to its bank when its read is issued, because the beat then lives in the
+output queue. A failed tag delivers error beats, reading and freeing the
+lines it has. A read
 that fails by a mismatch, poisoned data, a malformed part or a completion
 before it was sent is quarantined like a timed-out one, because later parts of
 it may still arrive. UR or CA status and aborted placeholders free the tag at

@@ -122,8 +122,10 @@ line per completion. The steps are:
 * a read fails at any point before all its completions have ended, and a
   failure while one of its completions is in flight retires the tag into
   quarantine (a timeout)
-* the oldest final line leaves the buffer, into any free line when its read
-  is live and has not failed, and is dropped otherwise
+* the oldest final line leaves the buffer into any free line, whatever the
+  state of its read
+* in a later step the line joins its read's chain when the read is live and
+  has not failed, and goes back to the free lines otherwise
 * the reader starts a read once all its lines are chained, or once it has
   failed, and delivers one beat per step, reading and freeing the line of the
   beat and taking the next link at the same time
@@ -142,7 +144,11 @@ Writing the model forced these decisions:
 * A line left in the buffer by a failed read must never be chained into the
   next read of the same tag. A use bit per tag was not enough, because the
   model held a line in the buffer across two grants of its tag. The tag is now
-  not granted while a line of it waits in the buffer.
+  not granted while a line of it waits in the buffer or to be chained.
+* A line of a read that has ended borrows a free line for one step. Every
+  line in the buffer still finds a free line, because a failed read keeps its
+  reservation until delivered and an ended read's reservation is free or
+  taken by a read whose lines are not yet written.
 * A completion may end after its read timed out and was delivered. Its line
   is dropped, and its commit leaves the retired tag's state alone.
 
@@ -174,9 +180,9 @@ Measured with rumur 2025.02.02 on eight threads.
      - 12 s
      - no error
    * - ``hnt_cpl_lines``
-     - 225,892
-     - 1,487,408
-     - 21 s
+     - 523,242
+     - 2,413,526
+     - 35 s
      - no error, no deadlock
 
 Counterexamples and directed tests
@@ -231,6 +237,13 @@ of the top-level testbench.
        again. The second is rejected.
      - The first completion of a read nullified in lane 0 and resent in lane 1
        of the same beat, and again in the next beat.
+   * - A tag is granted again while a line of its earlier read waits in the
+       buffer (``hnt_cpl_lines``)
+     - A read fails with its line still in the buffer, is delivered, and its
+       tag is granted again. The old line is chained into the new read.
+     - None. The buffer drains within a few cycles whenever banks have free
+       lines, so the case cannot be set up from the ports, and the rule is
+       covered by this model alone.
    * - The commit does not re-read the tag state
      - A read is sent and times out. Its late completion arrives in the next
        cycle, the stale lookup still shows the tag sent, and the completion is

@@ -47,6 +47,9 @@ type
   end;
 
 var
+  chain_busy: boolean;   -- a drained line waits to be chained or given back
+  chain_entry: entry_t;
+  chain_line: line_t;
   tags: array [tag_t] of tag_state_t;
   lines: array [line_t] of line_state_t;
   buf: array [slot_t] of entry_t;
@@ -100,12 +103,20 @@ begin
   fill := fill - 1;
 end;
 
+function is_chain_line(l: line_t): boolean;
+begin
+  if chain_busy then
+    return chain_line = l;
+  end;
+  return false;
+end;
+
 function lines_of(t: tag_t): lines_t;
 var n: lines_t;
 begin
   n := 0;
   for l: line_t do
-    if lines[l].busy then
+    if lines[l].busy & !is_chain_line(l) then
       if lines[l].tag = t then
         if lines[l].use = tags[t].use then
           n := n + 1;
@@ -118,7 +129,7 @@ end;
 
 function line_owned(l: line_t): boolean;
 begin
-  if !lines[l].busy then
+  if !lines[l].busy | is_chain_line(l) then
     return true;
   end;
   if tags[lines[l].tag].state = TagFree then
@@ -129,6 +140,11 @@ end;
 
 function buffered(t: tag_t): boolean;
 begin
+  if chain_busy then
+    if chain_entry.tag = t then
+      return true;
+    end;
+  end;
   for i: slot_t do
     if i < fill then
       if buf[i].tag = t then
@@ -253,53 +269,62 @@ ruleset t: tag_t do
   end;
 endruleset;
 
--- The oldest final line leaves the buffer, into a free line if its read
--- still wants it.
+-- The oldest final line leaves the buffer into any free line. The choice
+-- looks at no tag state.
 ruleset l: line_t do
   rule "drain a line"
-    fill > 0 & buf[0].final & !lines[l].busy
+    fill > 0 & buf[0].final & !lines[l].busy & !chain_busy
   ==>
-  var t: tag_t;
   begin
-    t := buf[0].tag;
-    if tags[t].state = TagLive & !tags[t].failed then
-      if tags[t].use != buf[0].use then
-        error "line of an earlier read chained into a later one";
-      end;
-      if buf[0].chunk != tags[t].chained then
-        error "line out of address order";
-      end;
-      lines[l].busy := true;
-      lines[l].tag := t;
-      lines[l].use := buf[0].use;
-      lines[l].chunk := buf[0].chunk;
-      undefine lines[l].next;
-      if tags[t].chained = 0 then
-        tags[t].first := l;
-      else
-        lines[tags[t].last].next := l;
-      end;
-      tags[t].last := l;
-      tags[t].chained := tags[t].chained + 1;
-    end;
+    lines[l].busy := true;
+    lines[l].tag := buf[0].tag;
+    lines[l].use := buf[0].use;
+    lines[l].chunk := buf[0].chunk;
+    undefine lines[l].next;
+    chain_busy := true;
+    chain_entry := buf[0];
+    chain_line := l;
     pop_buffer();
   end;
 endruleset;
 
-rule "drop a line of a finished read"
-  fill > 0 & buf[0].final &
-  !(tags[buf[0].tag].state = TagLive & !tags[buf[0].tag].failed)
-==>
-begin
-  pop_buffer();
-end;
-
 rule "no free line for a drain"
-  fill > 0 & buf[0].final & free_lines() = 0 &
-  tags[buf[0].tag].state = TagLive & !tags[buf[0].tag].failed
+  fill > 0 & buf[0].final & free_lines() = 0
 ==>
 begin
   error "a line to write finds no free line";
+end;
+
+-- Next step: the line joins its read's chain if the read is live and has
+-- not failed, and goes back to the free lines otherwise
+rule "chain a line"
+  chain_busy
+==>
+var t: tag_t;
+    l: line_t;
+begin
+  t := chain_entry.tag;
+  l := chain_line;
+  if tags[t].state = TagLive & !tags[t].failed then
+    if tags[t].use != chain_entry.use then
+      error "line of an earlier read chained into a later one";
+    end;
+    if chain_entry.chunk != tags[t].chained then
+      error "line out of address order";
+    end;
+    if tags[t].chained = 0 then
+      tags[t].first := l;
+    else
+      lines[tags[t].last].next := l;
+    end;
+    tags[t].last := l;
+    tags[t].chained := tags[t].chained + 1;
+  else
+    clear_line(lines[l]);
+  end;
+  chain_busy := false;
+  clear_entry(chain_entry);
+  undefine chain_line;
 end;
 
 -- The reader starts a tag once every line is chained, or once it has failed
@@ -369,6 +394,9 @@ begin
   end;
   fill := 0;
   open := false;
+  chain_busy := false;
+  clear_entry(chain_entry);
+  undefine chain_line;
   unreserved := NumLines;
   reading := false;
   undefine rd_tag;
@@ -394,7 +422,8 @@ invariant "a free tag holds no line"
   end;
 
 invariant "lines still to be written have room"
-  unwritten() + (NumLines - free_lines()) <= NumLines;
+  unwritten() + (NumLines - free_lines()) <= NumLines + (chain_busy ? 1 : 0);
 
+-- A line drained for a read that has ended borrows a free line for a step
 invariant "reservations cover the written lines"
-  NumLines - free_lines() <= NumLines - unreserved;
+  NumLines - free_lines() <= NumLines - unreserved + (chain_busy ? 1 : 0);

@@ -30,7 +30,7 @@ module hnt_cpl_log
     input  tag_t                                         cmd_tag_i,
     input  logic             [   CountW-1:0]             cmd_chunks_i,
     // LINE READS
-    output logic             [    Banks-1:0]             rd_busy_o,
+    output logic             [    Banks-1:0]             rd_busy_next_o,
     output logic                                         rd_free_o,
     output logic             [   LineAw-1:0]             rd_free_line_o,
     // READ DATA
@@ -64,43 +64,83 @@ module hnt_cpl_log
     logic [CountW-1:0] chunks;
   } out_entry_t;
 
-  // ISSUE STAGE
+  // COMMAND AND ISSUE STAGES
+  // A command waits a cycle in e0, so the bank that the issue stage reads in
+  // the next cycle is known from registers and the write side can avoid it.
+  // When the read may not issue then (the output queue may be full), the
+  // bank stays open to writes and a read that meets a write waits a cycle.
+  logic               e0_valid_q;
+  logic               e0_read_q;
+  logic  [LineAw-1:0] e0_line_q;
+  meta_t              e0_meta_q;
   logic               e1_valid_q;
   logic               e1_read_q;
   logic  [LineAw-1:0] e1_line_q;
   meta_t              e1_meta_q;
+  logic               e1_load;
   logic               issue;
   logic               credit;
   logic               e2_valid_q;
   logic  [       2:0] out_count;
+  logic  [ Banks-1:0] rd_busy;
 
-  assign credit      = (32'(out_count) + 32'(e2_valid_q)) < OutDepth;
-  assign issue       = e1_valid_q && credit && !fn_reset_i;
-  assign cmd_ready_o = !e1_valid_q || issue;
+  assign credit = (32'(out_count) + 32'(e2_valid_q)) < OutDepth;
+  assign issue       = e1_valid_q && credit && !(e1_read_q && bank_we_i[e1_line_q[BankW-1:0]]) &&
+                       !fn_reset_i;
+  assign e1_load = e0_valid_q && (!e1_valid_q || issue);
+  assign cmd_ready_o = !e0_valid_q || e1_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      e0_valid_q <= 1'b0;
       e1_valid_q <= 1'b0;
     end else if (fn_reset_i) begin
+      e0_valid_q <= 1'b0;
       e1_valid_q <= 1'b0;
-    end else if (cmd_ready_o) begin
-      e1_valid_q <= cmd_valid_i;
+    end else begin
+      if (cmd_ready_o) begin
+        e0_valid_q <= cmd_valid_i;
+      end
+      if (e1_load) begin
+        e1_valid_q <= 1'b1;
+      end else if (issue) begin
+        e1_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (cmd_ready_o && cmd_valid_i) begin
-      e1_read_q        <= cmd_read_i;
-      e1_line_q        <= cmd_line_i;
-      e1_meta_q.be     <= cmd_be_i;
-      e1_meta_q.stream <= cmd_stream_i;
-      e1_meta_q.id     <= cmd_id_i;
-      e1_meta_q.first  <= cmd_first_i;
-      e1_meta_q.last   <= cmd_last_i;
-      e1_meta_q.err    <= cmd_err_i;
-      e1_meta_q.free   <= cmd_free_i;
-      e1_meta_q.tag    <= cmd_tag_i;
-      e1_meta_q.chunks <= cmd_chunks_i;
+      e0_read_q        <= cmd_read_i;
+      e0_line_q        <= cmd_line_i;
+      e0_meta_q.be     <= cmd_be_i;
+      e0_meta_q.stream <= cmd_stream_i;
+      e0_meta_q.id     <= cmd_id_i;
+      e0_meta_q.first  <= cmd_first_i;
+      e0_meta_q.last   <= cmd_last_i;
+      e0_meta_q.err    <= cmd_err_i;
+      e0_meta_q.free   <= cmd_free_i;
+      e0_meta_q.tag    <= cmd_tag_i;
+      e0_meta_q.chunks <= cmd_chunks_i;
+    end
+    if (e1_load) begin
+      e1_read_q <= e0_read_q;
+      e1_line_q <= e0_line_q;
+      e1_meta_q <= e0_meta_q;
+    end
+  end
+
+  // The bank that e1 reads in the next cycle for sure, counting no beat
+  // leaving the output queue in this cycle
+  always_comb begin
+    logic             next_read;
+    logic [BankW-1:0] next_bank;
+    logic             sure;
+    sure      = (32'(out_count) + 32'(e2_valid_q) + 32'(issue)) < OutDepth;
+    next_read = sure && (e1_load ? e0_read_q : (e1_valid_q && !issue && e1_read_q));
+    next_bank = e1_load ? e0_line_q[BankW-1:0] : e1_line_q[BankW-1:0];
+    for (int b = 0; b < Banks; b++) begin
+      rd_busy_next_o[b] = next_read && next_bank == BankW'(b);
     end
   end
 
@@ -111,7 +151,7 @@ module hnt_cpl_log
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      rd_busy_o[b] = rd_free_o && e1_line_q[BankW-1:0] == BankW'(b);
+      rd_busy[b] = rd_free_o && e1_line_q[BankW-1:0] == BankW'(b);
     end
   end
 
@@ -125,7 +165,7 @@ module hnt_cpl_log
         .Width(DataW)
     ) u_bank (
         .clk    (clk),
-        .en_i   (bank_we_i[b] || rd_busy_o[b]),
+        .en_i   (bank_we_i[b] || rd_busy[b]),
         .we_i   (bank_we_i[b]),
         .addr_i (bank_we_i[b] ? bank_addr_i[b] : e1_line_q[LineAw-1:BankW]),
         .wdata_i(bank_wdata_i[b]),
@@ -203,7 +243,7 @@ module hnt_cpl_log
   out_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i) e2_valid_q |-> out_in_ready);
   no_read_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_busy_o & bank_we_i) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_busy & bank_we_i) == '0);
   rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
     dma_rd_valid_o && !dma_rd_ready_i |=> dma_rd_valid_o && $stable(

@@ -28,7 +28,7 @@ module hnt_cpl_store
     input  tag_t                             query_tag_i,
     output logic                             query_held_o,    // a line of the tag waits
     // BANK WRITES AND LINE READS
-    input  logic  [   Banks-1:0]             rd_busy_i,
+    input  logic  [   Banks-1:0]             rd_busy_next_i,  // banks read in the next cycle
     input  logic                             rd_free_i,
     input  logic  [  LineAw-1:0]             rd_free_line_i,
     output logic  [   Banks-1:0]             bank_we_o,
@@ -108,19 +108,6 @@ module hnt_cpl_store
     end
   end
 
-  // A tag is not granted again while a line of its earlier read waits here,
-  // so a line left by a failed read is never chained into the next one
-  always_comb begin
-    logic [PtrW-1:0] used;
-    used         = tail_q - head_q;
-    query_held_o = 1'b0;
-    for (int i = 0; i < BufDepth; i++) begin
-      if (PtrW'(i) < used && buf_entry_q[BufAw'(head_q+PtrW'(i))].tag == query_tag_i) begin
-        query_held_o = 1'b1;
-      end
-    end
-  end
-
   // FREE LINES
   // Each bank keeps a bitmap of its free lines and a registered pick, so one
   // line per bank can be taken every cycle.
@@ -145,17 +132,12 @@ module hnt_cpl_store
     return {|bits, first, |rest, second};
   endfunction
 
-  logic [Banks-1:0][(1<<BankAw)-1:0] free_q;
-  logic [Banks-1:0][     BankAw-1:0] pick_q;
-  logic [Banks-1:0]                  pick_valid_q;
-  logic [Banks-1:0]                  pick_ok;
-  logic [Banks-1:0]                  take;
-
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      pick_ok[b] = pick_valid_q[b] && free_q[b][pick_q[b]];
-    end
-  end
+  logic [   Banks-1:0][(1<<BankAw)-1:0] free_q;
+  logic [   Banks-1:0][     BankAw-1:0] pick_q;
+  logic [   Banks-1:0]                  pick_valid_q;
+  logic [   Banks-1:0]                  take;
+  logic [DrainMax-1:0]                  back_q;  // lines of dropped entries go back
+  logic [DrainMax-1:0][     LineAw-1:0] back_line_q;
 
   for (genvar b = 0; b < Banks; b++) begin : g_free
     logic [  Groups-1:0][InGroupW-1:0] group_first;
@@ -199,6 +181,11 @@ module hnt_cpl_store
         if (rd_free_i && rd_free_line_i[BankW-1:0] == BankW'(b)) begin
           free_q[b][rd_free_line_i[LineAw-1:BankW]] <= 1'b1;
         end
+        for (int k = 0; k < DrainMax; k++) begin
+          if (back_q[k] && back_line_q[k][BankW-1:0] == BankW'(b)) begin
+            free_q[b][back_line_q[k][LineAw-1:BankW]] <= 1'b1;
+          end
+        end
         if (take[b] && first_free[BankAw] && first_free[BankAw-1:0] == pick_q[b]) begin
           pick_q[b]       <= second_free[BankAw-1:0];
           pick_valid_q[b] <= second_free[BankAw];
@@ -212,81 +199,139 @@ module hnt_cpl_store
 
   // DRAIN
   // Up to DrainMax final lines leave in buffer order each cycle, each to a
-  // bank with a free line that is not being read. A line whose read has
-  // failed or ended is dropped without a bank.
+  // bank with a free line that is not read in the next cycle, when the write
+  // takes place from registers. The choice looks at no tag state, so a line
+  // of a read that has failed or ended takes a line too, which goes back to
+  // its bank a cycle later.
+  localparam int unsigned RankW = BankW + 1;
+
   logic   [   BankW-1:0]             rr_q;
-  logic   [DrainMax-1:0]             go;
-  logic   [DrainMax-1:0]             keep;
-  logic   [DrainMax-1:0][ BankW-1:0] go_bank;
-  logic   [DrainMax-1:0][LineAw-1:0] go_line;
-  entry_t [DrainMax-1:0]             go_entry;
-  logic   [DrainMax-1:0][ BufAw-1:0] go_idx;
+  logic   [   Banks-1:0]             avail;
+  logic   [   Banks-1:0][ RankW-1:0] rank;
+  logic   [   RankW-1:0]             navail;
   logic   [    PtrW-1:0]             ready_count;
+  logic   [    PtrW-1:0]             drain_n;
+  beat_t  [DrainMax-1:0]             head_data;
+  entry_t [DrainMax-1:0]             head_entry;
+  logic   [DrainMax-1:0]             go;
+  logic   [DrainMax-1:0][LineAw-1:0] go_line;
 
   assign ready_count = commit_q - head_q;
 
   always_comb begin
-    logic [Banks-1:0] used;
-    logic             stop;
-    used    = '0;
-    stop    = fn_reset_i;
-    drained = '0;
-    take    = '0;
+    logic [RankW-1:0] count;
+    count = '0;
+    for (int b = 0; b < Banks; b++) begin
+      avail[b] = pick_valid_q[b] && !rd_busy_next_i[b] && !fn_reset_i;
+    end
+    rank = '0;
+    for (int step = 0; step < Banks; step++) begin
+      logic [BankW-1:0] b;
+      b       = rr_q + BankW'(step);
+      rank[b] = count;
+      count   = count + RankW'(avail[b]);
+    end
+    navail  = count;
+    drain_n = ready_count;
+    if (32'(navail) < 32'(drain_n)) begin
+      drain_n = PtrW'(navail);
+    end
+    if (32'(drain_n) > DrainMax) begin
+      drain_n = PtrW'(DrainMax);
+    end
+    drained = drain_n;
     for (int k = 0; k < DrainMax; k++) begin
-      logic found;
-      go_idx[k]   = BufAw'(head_q + PtrW'(k));
-      go_entry[k] = buf_entry_q[go_idx[k]];
-      keep[k]     = live_i[go_entry[k].tag] && !failed_i[go_entry[k].tag];
-      go[k]       = 1'b0;
-      go_bank[k]  = '0;
-      found       = 1'b0;
-      for (int step = Banks - 1; step >= 0; step--) begin
-        logic [BankW-1:0] b;
-        b = rr_q + BankW'(step);
-        if (pick_ok[b] && !rd_busy_i[b] && !used[b]) begin
-          found      = 1'b1;
-          go_bank[k] = b;
+      head_data[k]  = buf_data_q[BufAw'(head_q+PtrW'(k))];
+      head_entry[k] = buf_entry_q[BufAw'(head_q+PtrW'(k))];
+      go[k]         = PtrW'(k) < drain_n;
+      go_line[k]    = '0;
+    end
+    for (int b = 0; b < Banks; b++) begin
+      take[b] = avail[b] && PtrW'(rank[b]) < drain_n;
+      for (int k = 0; k < DrainMax; k++) begin
+        if (avail[b] && rank[b] == RankW'(k)) begin
+          go_line[k] = {pick_q[b], BankW'(b)};
         end
-      end
-      go_line[k] = {pick_q[go_bank[k]], go_bank[k]};
-      if (!stop && PtrW'(k) < ready_count && (!keep[k] || found)) begin
-        go[k]   = 1'b1;
-        drained = drained + 1'b1;
-        if (keep[k]) begin
-          used[go_bank[k]] = 1'b1;
-          take[go_bank[k]] = 1'b1;
-        end
-      end else begin
-        stop = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_q <= '0;
-    end else if (go[0] && keep[0]) begin
-      rr_q <= go_bank[0] + 1'b1;
+      rr_q      <= '0;
+      bank_we_o <= '0;
+    end else begin
+      rr_q      <= rr_q + 1'b1;
+      bank_we_o <= take;
     end
   end
 
-  always_comb begin
-    bank_we_o    = '0;
-    bank_addr_o  = '0;
-    bank_wdata_o = '0;
-    for (int k = 0; k < DrainMax; k++) begin
-      if (go[k] && keep[k]) begin
-        bank_we_o[go_bank[k]]    = 1'b1;
-        bank_addr_o[go_bank[k]]  = pick_q[go_bank[k]];
-        bank_wdata_o[go_bank[k]] = buf_data_q[go_idx[k]];
-      end
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_addr_o[b]  <= pick_q[b];
+      bank_wdata_o[b] <= head_data[rank[b][BankW-1:0]];
     end
   end
 
   // LINE CHAINS
-  // The lines of a tag are written in host address order, so the n-th line
-  // chained to a tag holds the n-th 64-byte chunk of its read.
-  logic [NumTags-1:0][LineAw-1:0] last_q;
+  // A cycle after the drain each line is chained to its tag, or goes back
+  // to its bank when its read has failed or ended. The lines of a tag arrive
+  // in host address order, so the n-th line chained holds the n-th 64-byte
+  // chunk of its read.
+  logic   [DrainMax-1:0]             ch_valid_q;
+  entry_t [DrainMax-1:0]             ch_entry_q;
+  logic   [DrainMax-1:0][LineAw-1:0] ch_line_q;
+  logic   [DrainMax-1:0]             keep;
+  logic   [ NumTags-1:0][LineAw-1:0] last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_valid_q <= '0;
+    end else begin
+      ch_valid_q <= go & {DrainMax{!fn_reset_i}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ch_entry_q <= head_entry;
+    ch_line_q  <= go_line;
+  end
+
+  always_comb begin
+    for (int k = 0; k < DrainMax; k++) begin
+      keep[k] = ch_valid_q[k] && live_i[ch_entry_q[k].tag] && !failed_i[ch_entry_q[k].tag];
+    end
+  end
+
+  // A tag is not granted again while a line of its earlier read waits in the
+  // buffer or to be chained, so such a line is never chained into the next one
+  always_comb begin
+    logic [PtrW-1:0] used;
+    used         = tail_q - head_q;
+    query_held_o = 1'b0;
+    for (int i = 0; i < BufDepth; i++) begin
+      if (PtrW'(i) < used && buf_entry_q[BufAw'(head_q+PtrW'(i))].tag == query_tag_i) begin
+        query_held_o = 1'b1;
+      end
+    end
+    for (int k = 0; k < DrainMax; k++) begin
+      if (ch_valid_q[k] && ch_entry_q[k].tag == query_tag_i) begin
+        query_held_o = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_q <= '0;
+    end else begin
+      back_q <= ch_valid_q & ~keep & {DrainMax{!fn_reset_i}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    back_line_q <= ch_line_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,15 +339,15 @@ module hnt_cpl_store
     end else begin
       // the last line of a tag in the group writes the count of them all
       for (int k = 0; k < DrainMax; k++) begin
-        if (go[k] && keep[k]) begin
+        if (keep[k]) begin
           logic [CountW-1:0] lines;
           lines = CountW'(1);
           for (int j = 0; j < k; j++) begin
-            if (go[j] && keep[j] && go_entry[j].tag == go_entry[k].tag) begin
+            if (keep[j] && ch_entry_q[j].tag == ch_entry_q[k].tag) begin
               lines = lines + 1'b1;
             end
           end
-          linked_o[go_entry[k].tag] <= linked_o[go_entry[k].tag] + lines;
+          linked_o[ch_entry_q[k].tag] <= linked_o[ch_entry_q[k].tag] + lines;
         end
       end
       if (alloc_i) begin
@@ -313,22 +358,22 @@ module hnt_cpl_store
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < DrainMax; k++) begin
-      if (go[k] && keep[k]) begin
+      if (keep[k]) begin
         logic              chained;
         logic [LineAw-1:0] prev_line;
         chained   = 1'b0;
-        prev_line = last_q[go_entry[k].tag];
+        prev_line = last_q[ch_entry_q[k].tag];
         for (int j = 0; j < k; j++) begin
-          if (go[j] && keep[j] && go_entry[j].tag == go_entry[k].tag) begin
+          if (keep[j] && ch_entry_q[j].tag == ch_entry_q[k].tag) begin
             chained   = 1'b1;
-            prev_line = go_line[j];
+            prev_line = ch_line_q[j];
           end
         end
-        last_q[go_entry[k].tag] <= go_line[k];
-        if (!chained && linked_o[go_entry[k].tag] == '0) begin
-          first_o[go_entry[k].tag] <= go_line[k];
+        last_q[ch_entry_q[k].tag] <= ch_line_q[k];
+        if (!chained && linked_o[ch_entry_q[k].tag] == '0) begin
+          first_o[ch_entry_q[k].tag] <= ch_line_q[k];
         end else begin
-          next_o[prev_line] <= go_line[k];
+          next_o[prev_line] <= ch_line_q[k];
         end
       end
     end
@@ -349,11 +394,12 @@ module hnt_cpl_store
   commit_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(ready_count) <= 32'(used_count) && 32'(pending_count) <= 32'(used_count));
-  write_not_on_read :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_we_o & rd_busy_i) == '0);
+  write_not_on_read_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & rd_busy_next_i) == '0);
   for (genvar b = 0; b < Banks; b++) begin : g_take
     take_is_free :
-    assert property (@(posedge clk) disable iff (!rst_n) take[b] |-> free_q[b][pick_q[b]]);
+    assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
+      take[b] |-> free_q[b][pick_q[b]]);
     free_was_used :
     assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
       rd_free_i && rd_free_line_i[BankW-1:0] == BankW'(b) |->

@@ -304,7 +304,7 @@ module hnt_tag_cpl
   );
 
   // LINE STORE
-  logic  [   Banks-1:0]             rd_busy;
+  logic  [   Banks-1:0]             rd_busy_next;
   logic                             rd_free;
   logic  [  LineAw-1:0]             rd_free_line;
   logic  [   Banks-1:0]             bank_we;
@@ -331,7 +331,7 @@ module hnt_tag_cpl
       .failed_i      (failed),
       .query_tag_i   (next_tag),
       .query_held_o  (next_held),
-      .rd_busy_i     (rd_busy),
+      .rd_busy_next_i(rd_busy_next),
       .rd_free_i     (rd_free),
       .rd_free_line_i(rd_free_line),
       .bank_we_o     (bank_we),
@@ -411,7 +411,7 @@ module hnt_tag_cpl
       .cmd_free_i    (cmd_free),
       .cmd_tag_i     (cmd_tag),
       .cmd_chunks_i  (cmd_chunks),
-      .rd_busy_o     (rd_busy),
+      .rd_busy_next_o(rd_busy_next),
       .rd_free_o     (rd_free),
       .rd_free_line_o(rd_free_line),
       .dma_rd_valid_o(dma_rd_valid_o),
