@@ -124,8 +124,8 @@ line per completion. The steps are:
   quarantine (a timeout)
 * the oldest final line leaves the buffer into any free line, whatever the
   state of its read
-* in a later step the line joins its read's chain when the read is live and
-  has not failed, and goes back to the free lines otherwise
+* in a later step the line joins its read's chain when the read was live
+  and had not failed at the drain, and goes back to the free lines otherwise
 * the reader starts a read once all its lines are chained, or once it has
   failed, and delivers one beat per step, reading and freeing the line of the
   beat and taking the next link at the same time
@@ -145,6 +145,11 @@ Writing the model forced these decisions:
   next read of the same tag. A use bit per tag was not enough, because the
   model held a line in the buffer across two grants of its tag. The tag is now
   not granted while a line of it waits in the buffer or to be chained.
+* A read may fail between the drain of its line and the chaining, and still
+  get the line. The reader must not start a failed read while a line of it
+  waits to be chained. The RTL meets this by timing, since a failed read
+  starts at least two cycles after its failure shows and a line is chained
+  in the cycle after its drain.
 * A line of a read that has ended borrows a free line for one step. Every
   line in the buffer still finds a free line, because a failed read keeps its
   reservation until delivered and an ended read's reservation is free or
@@ -180,9 +185,9 @@ Measured with rumur 2025.02.02 on eight threads.
      - 12 s
      - no error
    * - ``hnt_cpl_lines``
-     - 523,242
-     - 2,413,526
-     - 35 s
+     - 522,122
+     - 2,369,616
+     - 25 s
      - no error, no deadlock
 
 Counterexamples and directed tests

@@ -48,6 +48,7 @@ type
 
 var
   chain_busy: boolean;   -- a drained line waits to be chained or given back
+  chain_keep: boolean;   -- its read was live and had not failed at the drain
   chain_entry: entry_t;
   chain_line: line_t;
   tags: array [tag_t] of tag_state_t;
@@ -282,6 +283,7 @@ ruleset l: line_t do
     lines[l].chunk := buf[0].chunk;
     undefine lines[l].next;
     chain_busy := true;
+    chain_keep := tags[buf[0].tag].state = TagLive & !tags[buf[0].tag].failed;
     chain_entry := buf[0];
     chain_line := l;
     pop_buffer();
@@ -295,8 +297,8 @@ begin
   error "a line to write finds no free line";
 end;
 
--- Next step: the line joins its read's chain if the read is live and has
--- not failed, and goes back to the free lines otherwise
+-- Next step: the line joins its read's chain if the read was live and had
+-- not failed at the drain, and goes back to the free lines otherwise
 rule "chain a line"
   chain_busy
 ==>
@@ -305,7 +307,10 @@ var t: tag_t;
 begin
   t := chain_entry.tag;
   l := chain_line;
-  if tags[t].state = TagLive & !tags[t].failed then
+  if chain_keep then
+    if tags[t].state != TagLive then
+      error "line chained into a read that is no longer live";
+    end;
     if tags[t].use != chain_entry.use then
       error "line of an earlier read chained into a later one";
     end;
@@ -323,6 +328,7 @@ begin
     clear_line(lines[l]);
   end;
   chain_busy := false;
+  undefine chain_keep;
   clear_entry(chain_entry);
   undefine chain_line;
 end;
@@ -331,7 +337,8 @@ end;
 ruleset t: tag_t do
   rule "reader starts a read"
     !reading & tags[t].state = TagLive &
-    (tags[t].failed | (tags[t].done & tags[t].chained = tags[t].chunks))
+    (tags[t].failed | (tags[t].done & tags[t].chained = tags[t].chunks)) &
+    !(chain_busy & chain_entry.tag = t)
   ==>
   begin
     reading := true;
@@ -395,6 +402,8 @@ begin
   fill := 0;
   open := false;
   chain_busy := false;
+  undefine chain_keep;
+  undefine chain_keep;
   clear_entry(chain_entry);
   undefine chain_line;
   unreserved := NumLines;

@@ -136,8 +136,22 @@ module hnt_cpl_store
   logic [   Banks-1:0][     BankAw-1:0] pick_q;
   logic [   Banks-1:0]                  pick_valid_q;
   logic [   Banks-1:0]                  take;
+  logic                                 rd_free_q;  // lines read go back a cycle later
+  logic [  LineAw-1:0]                  rd_free_line_q;
   logic [DrainMax-1:0]                  back_q;  // lines of dropped entries go back
   logic [DrainMax-1:0][     LineAw-1:0] back_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_free_q <= 1'b0;
+    end else begin
+      rd_free_q <= rd_free_i && !fn_reset_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_free_line_q <= rd_free_line_i;
+  end
 
   for (genvar b = 0; b < Banks; b++) begin : g_free
     logic [  Groups-1:0][InGroupW-1:0] group_first;
@@ -178,8 +192,8 @@ module hnt_cpl_store
         if (take[b]) begin
           free_q[b][pick_q[b]] <= 1'b0;
         end
-        if (rd_free_i && rd_free_line_i[BankW-1:0] == BankW'(b)) begin
-          free_q[b][rd_free_line_i[LineAw-1:BankW]] <= 1'b1;
+        if (rd_free_q && rd_free_line_q[BankW-1:0] == BankW'(b)) begin
+          free_q[b][rd_free_line_q[LineAw-1:BankW]] <= 1'b1;
         end
         for (int k = 0; k < DrainMax; k++) begin
           if (back_q[k] && back_line_q[k][BankW-1:0] == BankW'(b)) begin
@@ -208,6 +222,8 @@ module hnt_cpl_store
   logic   [   BankW-1:0]             rr_q;
   logic   [   Banks-1:0]             avail;
   logic   [   Banks-1:0][ RankW-1:0] rank;
+  logic   [   Banks-1:0]             rotated;
+  logic   [   Banks-1:0][ RankW-1:0] prefix;
   logic   [   RankW-1:0]             navail;
   logic   [    PtrW-1:0]             ready_count;
   logic   [    PtrW-1:0]             drain_n;
@@ -224,13 +240,22 @@ module hnt_cpl_store
     for (int b = 0; b < Banks; b++) begin
       avail[b] = pick_valid_q[b] && !rd_busy_next_i[b] && !fn_reset_i;
     end
-    rank = '0;
+    // Rank of each available bank, counted from bank rr_q. The counts are
+    // taken side by side on the rotated mask rather than along a chain.
+    rotated = '0;
     for (int step = 0; step < Banks; step++) begin
-      logic [BankW-1:0] b;
-      b       = rr_q + BankW'(step);
-      rank[b] = count;
-      count   = count + RankW'(avail[b]);
+      rotated[step] = avail[BankW'(rr_q+BankW'(step))];
     end
+    for (int step = 0; step < Banks; step++) begin
+      prefix[step] = '0;
+      for (int j = 0; j < step; j++) begin
+        prefix[step] = prefix[step] + RankW'(rotated[j]);
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      rank[b] = prefix[BankW'(BankW'(b)-rr_q)];
+    end
+    count   = prefix[Banks-1] + RankW'(rotated[Banks-1]);
     navail  = count;
     drain_n = ready_count;
     if (32'(navail) < 32'(drain_n)) begin
@@ -277,7 +302,10 @@ module hnt_cpl_store
   // A cycle after the drain each line is chained to its tag, or goes back
   // to its bank when its read has failed or ended. The lines of a tag arrive
   // in host address order, so the n-th line chained holds the n-th 64-byte
-  // chunk of its read.
+  // chunk of its read. The tag state is looked up at the drain. A read that
+  // fails in between may still get the line, which is safe because the
+  // reader starts a failed read at least two cycles after its failure shows.
+  logic   [DrainMax-1:0]             ch_keep_q;
   logic   [DrainMax-1:0]             ch_valid_q;
   entry_t [DrainMax-1:0]             ch_entry_q;
   logic   [DrainMax-1:0][LineAw-1:0] ch_line_q;
@@ -287,8 +315,13 @@ module hnt_cpl_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ch_valid_q <= '0;
+      ch_keep_q  <= '0;
     end else begin
       ch_valid_q <= go & {DrainMax{!fn_reset_i}};
+      for (int k = 0; k < DrainMax; k++) begin
+        ch_keep_q[k] <= go[k] && !fn_reset_i && live_i[head_entry[k].tag] &&
+            !failed_i[head_entry[k].tag];
+      end
     end
   end
 
@@ -299,7 +332,7 @@ module hnt_cpl_store
 
   always_comb begin
     for (int k = 0; k < DrainMax; k++) begin
-      keep[k] = ch_valid_q[k] && live_i[ch_entry_q[k].tag] && !failed_i[ch_entry_q[k].tag];
+      keep[k] = ch_keep_q[k] && !fn_reset_i;
     end
   end
 
@@ -389,6 +422,12 @@ module hnt_cpl_store
   assign pending_count = tail_q - commit_q;
   assign next_count    = after1 - head_q;
 
+  for (genvar k = 0; k < DrainMax; k++) begin : g_keep
+    kept_line_live :
+    assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
+      keep[k] |-> live_i[ch_entry_q[k].tag]);
+  end
+
   buffer_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i) 32'(next_count) <= BufDepth);
   commit_in_buffer :
@@ -402,8 +441,8 @@ module hnt_cpl_store
       take[b] |-> free_q[b][pick_q[b]]);
     free_was_used :
     assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
-      rd_free_i && rd_free_line_i[BankW-1:0] == BankW'(b) |->
-      !free_q[b][rd_free_line_i[LineAw-1:BankW]]);
+      rd_free_q && rd_free_line_q[BankW-1:0] == BankW'(b) |->
+      !free_q[b][rd_free_line_q[LineAw-1:BankW]]);
   end
 `endif
 
