@@ -125,13 +125,36 @@ Completer
 
 The completer pops posted and non-posted entries, drives the posted and
 non-posted target channels and keeps a context FIFO of eight outstanding
-non-posted requests. Responses are matched in order. A context whose request
-was cancelled by ``fn_reset_i`` stays in the FIFO marked cancelled, and its
-response is accepted and discarded. Completions are formed beat by beat into
-the Cpl queue of ``hnt_tx_arb``, split at RCB and MPS, with RCB and MPS read
-when each completion TLP is formed. The Cpl queue holds at least two TLPs of
-the largest size, so the ready of the queue paces the target response channel
-one TLP at a time.
+non-posted requests. Responses are matched in order. The FIFO has three
+pointers: the writer, the response pointer (the next context owed a response)
+and the head (the next context to be completed). Responses enter a window of
+three beats, from which the former builds completions beat by beat into the
+Cpl queue of ``hnt_tx_arb``, split at RCB and MPS, with RCB and MPS read when
+each completion TLP is formed. The Cpl queue holds at least two TLPs of the
+largest size, so the ready of the queue paces the target response channel one
+TLP at a time.
+
+Function reset and link down are handled as follows:
+
+* The first cycle of ``fn_reset_i`` decides which contexts are cancelled.
+  Contexts between the head and the response pointer are answered and are
+  kept. From the response pointer on, the first context that is not a local UR
+  and every context after it are marked cancelled. Local URs before it are
+  kept, and the response pointer steps over them during the reset.
+* In the same cycle the window drops the beats already taken for the context
+  at the response pointer, which are its youngest beats.
+* The former goes on forming the kept contexts while ``fn_reset_i`` is high. A
+  beat offered in the first cycle may still be taken. If the current context
+  is cancelled with a completion partly written, the former pulses
+  ``cpl_abort_o`` in the next cycle with ``cpl_valid_o`` low, and the Cpl
+  queue drops that TLP.
+* ``tgt_rsp_ready_o`` stays low during the reset. A cancelled context stays in
+  the FIFO until its response has been accepted and discarded after the reset.
+* ``fn_idle_o`` rises once no kept context is left, the window is empty and
+  the posted and issue stages are idle. With kept contexts, that is the cycle
+  after the last beat of the last kept completion is taken.
+* ``link_reset_i`` cancels every context and empties the window, and the
+  former stops at once, because the arbiter clears the Cpl queue.
 
 Transmit queue entries
 ----------------------

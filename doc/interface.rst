@@ -599,10 +599,12 @@ Resets
      - nothing
    * - FLR (``cfg.flr``)
      - DMA requests, queued DMA and message TLPs not yet chosen for the link,
-       buffered inbound requests (credits returned), outstanding tags (retired
-       into quarantine), the completion log, the header log.
+       buffered inbound requests (credits returned), non-posted requests still
+       owed a target response, outstanding tags (retired into quarantine), the
+       completion log, the header log.
      - Link flow-control state, credits, completions already queued for
-       transmission, which are sent.
+       transmission, and the completions of non-posted requests already
+       answered by the target. All of these are sent.
    * - Link down (``fc_link_up`` low)
      - As FLR, and also the link-partner credit limits, the receive credit
        counters and every queued TLP.
@@ -624,8 +626,27 @@ Rules:
 * FLR and link down reset the function's DMA engines too. No done response,
   read data beat or further write data is exchanged for DMA requests accepted
   before the reset.
-* Responses on the target port for requests presented before an FLR or link
-  down are accepted and discarded, and never answer a later request.
+* At FLR the non-posted requests received before it are settled in request
+  order. The reset begins in the cycle after ``cfg_req`` first presents the
+  struct with ``flr`` set, and ``tgt_rsp_ready`` is low from then until the
+  function leaves reset. A request whose response was accepted whole on the
+  target port before the reset began is answered. Every answered request, and
+  every UR that the block answers itself ahead of the last answered request,
+  is completed as usual (split at RCB and MPS, each completion TLP whole). The
+  first request still owed a response, or not yet accepted on ``tgt_np``, is
+  cancelled together with every request after it. A UR that the block answers
+  itself and that lies between the last answered request and the first
+  cancelled one may be completed or cancelled.
+* The FLR acknowledge waits until every completion of an answered request has
+  been queued whole for transmission. They are sent like other queued
+  completions, so completion credits withheld by the link partner can delay the
+  acknowledge but not lose them.
+* A cancelled read may already have sent some of its completions, or may
+  finish the completion it was forming in the first cycle of the reset. No
+  other completion is sent for it.
+* Link down cancels every non-posted request, answered or not.
+* Responses on the target port for cancelled requests are accepted after the
+  reset and discarded, and never answer a later request.
 * Link down takes effect, and ends, one cycle after ``fc_link_up`` changes.
   The DLL delivers no TLP beat in the first cycle of link up. An InitFC
   strobe may come in that cycle.

@@ -233,6 +233,11 @@ module hnt_top
   logic         cpl_ready;
   hnt_tx_beat_t cpl_beat;
   hnt_tx_meta_t cpl_meta;
+  // The arbiter has no input yet to drop a completion left partly written by
+  // a function reset, so the abort pulse is not connected there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         cpl_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         rx_msg_valid;
   logic         rx_msg_ready;
   hnt_msg_t     rx_msg;
@@ -247,6 +252,7 @@ module hnt_top
       .cfg_pend_i     (cfg_pend),
       .cfg_adopted_o  (cfg_adopted[UnitCompleter]),
       .fn_reset_i     (fn_reset),
+      .link_reset_i   (link_reset),
       .p_hdr_valid_i  (p_hdr_valid),
       .p_hdr_ready_o  (p_hdr_ready),
       .p_hdr_i        (p_hdr),
@@ -271,6 +277,7 @@ module hnt_top
       .cpl_ready_i    (cpl_ready),
       .cpl_beat_o     (cpl_beat),
       .cpl_meta_o     (cpl_meta),
+      .cpl_abort_o    (cpl_abort),
       .rx_msg_valid_o (rx_msg_valid),
       .rx_msg_ready_i (rx_msg_ready),
       .rx_msg_o       (rx_msg),

@@ -16,6 +16,7 @@ module hnt_completer
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                       cfg_adopted_o,
     input  logic                       fn_reset_i,
+    input  logic                       link_reset_i,
     // BUFFERS
     input  logic                       p_hdr_valid_i,
     output logic                       p_hdr_ready_o,
@@ -43,6 +44,7 @@ module hnt_completer
     input  logic                       cpl_ready_i,
     output hnt_tx_beat_t               cpl_beat_o,
     output hnt_tx_meta_t               cpl_meta_o,
+    output logic                       cpl_abort_o,
     // RECEIVED MESSAGES
     output logic                       rx_msg_valid_o,
     input  logic                       rx_msg_ready_i,
@@ -71,6 +73,22 @@ module hnt_completer
 
   assign cfg_adopted_o = mps_q == cfg_next_i.mps && rcb_128_q == cfg_next_i.rcb_128
       && completer_id_q == cfg_next_i.requester_id;
+
+  // RESET START
+  // A function reset cancels only the requests still owed a response, decided
+  // once in its first cycle. Link down cancels every request.
+  logic fn_reset_q;
+  logic reset_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_reset_q <= 1'b1;
+    end else begin
+      fn_reset_q <= fn_reset_i;
+    end
+  end
+
+  assign reset_start = fn_reset_i && !fn_reset_q;
 
   // POSTED PATH
   logic post_idle;
@@ -138,7 +156,8 @@ module hnt_completer
   hnt_completer_ctx u_ctx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cancel_i        (fn_reset_i),
+      .cancel_open_i   (reset_start),
+      .cancel_all_i    (link_reset_i),
       .push_i          (ctx_push),
       .push_ctx_i      (push_ctx),
       .count_o         (ctx_count),
@@ -166,6 +185,8 @@ module hnt_completer
       .clk            (clk),
       .rst_n          (rst_n),
       .fn_reset_i     (fn_reset_i),
+      .trim_i         (reset_start),
+      .clear_i        (link_reset_i),
       .tgt_rsp_valid_i(tgt_rsp_valid_i),
       .tgt_rsp_ready_o(tgt_rsp_ready_o),
       .tgt_rsp_i      (tgt_rsp_i),
@@ -184,7 +205,7 @@ module hnt_completer
   hnt_completer_form u_form (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fn_reset_i      (fn_reset_i),
+      .link_reset_i    (link_reset_i),
       .mps_i           (mps_q),
       .rcb_128_i       (rcb_128_q),
       .completer_id_i  (completer_id_q),
@@ -203,12 +224,14 @@ module hnt_completer
       .cpl_ready_i     (cpl_ready_i),
       .cpl_beat_o      (cpl_beat_o),
       .cpl_meta_o      (cpl_meta_o),
+      .cpl_abort_o     (cpl_abort_o),
       .err_o           (err_o),
       .idle_o          (form_idle)
   );
 
   // FUNCTION RESET
-  assign fn_idle_o = fn_reset_i && post_idle && issue_idle && window_count == '0 && form_idle
-      && !ctx_live;
+  // Idle once the answered contexts have left as whole completions.
+  assign fn_idle_o = fn_reset_i && !reset_start && post_idle && issue_idle && window_count == '0
+      && form_idle && !ctx_live;
 
 endmodule

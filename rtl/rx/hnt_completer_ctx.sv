@@ -9,7 +9,8 @@ module hnt_completer_ctx
     // synchronous use in logic.
     input  logic               rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic               cancel_i,
+    input  logic               cancel_open_i,     // first cycle of a function reset
+    input  logic               cancel_all_i,      // link down
     input  logic               push_i,
     input  ctx_t               push_ctx_i,
     output logic [CtxCntW-1:0] count_o,
@@ -44,6 +45,32 @@ module hnt_completer_ctx
   assign head_idx = head_ptr_q[CtxIdxW-1:0];
   assign next_idx = head_idx + 1'b1;
 
+  // CANCEL MASK
+  // A function reset keeps the contexts already answered, and the local ones
+  // before the first target request still owed a response. The mask counts
+  // from the response pointer, since every context behind it is answered.
+  logic [CtxPtrW-1:0] owed;
+  logic [ NumCtx-1:0] cancel_now;
+
+  assign owed = wr_ptr_q - rsp_ptr_q;
+
+  always_comb begin
+    logic seen_target;
+    seen_target = 1'b0;
+    cancel_now  = '0;
+    for (int k = 0; k < NumCtx; k++) begin
+      logic [CtxIdxW-1:0] idx;
+      idx = rsp_idx + CtxIdxW'(k);
+      if (CtxPtrW'(k) < owed) begin
+        seen_target = seen_target || (mem_q[idx].kind != CtxLocal);
+        cancel_now[idx] = cancel_open_i && seen_target;
+      end
+    end
+    if (cancel_all_i) begin
+      cancel_now = '1;
+    end
+  end
+
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,7 +99,7 @@ module hnt_completer_ctx
       live_q      <= '0;
     end else begin
       for (int e = 0; e < NumCtx; e++) begin
-        if (cancel_i) begin
+        if (cancel_now[e]) begin
           cancelled_q[e] <= 1'b1;
           live_q[e]      <= 1'b0;
         end else if (push_i && wr_idx == CtxIdxW'(e)) begin
@@ -96,9 +123,9 @@ module hnt_completer_ctx
     rsp_ctx_o            = mem_q[rsp_idx];
     rsp_ctx_o.cancelled  = cancelled_q[rsp_idx];
     head_ctx_o           = mem_q[head_idx];
-    head_ctx_o.cancelled = cancelled_q[head_idx];
+    head_ctx_o.cancelled = cancelled_q[head_idx] || cancel_now[head_idx];
     next_ctx_o           = mem_q[next_idx];
-    next_ctx_o.cancelled = cancelled_q[next_idx];
+    next_ctx_o.cancelled = cancelled_q[next_idx] || cancel_now[next_idx];
   end
 
   assign count_o          = count_q;
@@ -131,7 +158,10 @@ module hnt_completer_ctx
   no_advance_past_writer :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_advance_i |-> rsp_valid_o);
   no_push_in_cancel :
-  assert property (@(posedge clk) disable iff (!rst_n) cancel_i |-> !push_i);
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_open_i || cancel_all_i |-> !push_i);
+  answered_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cancel_open_i && !cancel_all_i && head_valid_o && head_responded_o |-> !cancel_now[head_idx]);
 `endif
 
 endmodule

@@ -9,7 +9,7 @@ module hnt_completer_form
     // synchronous use in logic.
     input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                          fn_reset_i,
+    input  logic                          link_reset_i,
     input  size_e                         mps_i,
     input  logic                          rcb_128_i,
     input  rid_t                          completer_id_i,
@@ -34,6 +34,7 @@ module hnt_completer_form
     input  logic                          cpl_ready_i,
     output hnt_tx_beat_t                  cpl_beat_o,
     output hnt_tx_meta_t                  cpl_meta_o,
+    output logic                          cpl_abort_o,
     output hnt_err_evt_t                  err_o,
     output logic                          idle_o
 );
@@ -168,7 +169,7 @@ module hnt_completer_form
     endcase
   end
 
-  assign cpl_valid_o = !fn_reset_i && live && have_data && split_fresh;
+  assign cpl_valid_o = !link_reset_i && live && have_data && split_fresh;
   assign fire = cpl_valid_o && cpl_ready_i;
 
   // WINDOW POP
@@ -188,6 +189,11 @@ module hnt_completer_form
   // CONTEXT STEP
   logic cancelled_done;
   logic ctx_done;
+  logic cancel_cur;
+
+  // The store marks the current context cancelled in the first cycle of a
+  // reset. A beat offered in that cycle may still be taken.
+  assign cancel_cur = cur_valid_q && head_ctx_i.cancelled && !cur_q.cancelled;
 
   // A cancelled context leaves once the response side has passed it.
   assign cancelled_done = cur_valid_q && cur_q.cancelled && head_responded_i;
@@ -198,10 +204,7 @@ module hnt_completer_form
   ctx_t load_ctx;
 
   assign load = ctx_done ? next_valid_i : (!cur_valid_q && head_valid_i);
-  always_comb begin
-    load_ctx = ctx_done ? next_ctx_i : head_ctx_i;
-    load_ctx.cancelled = load_ctx.cancelled || fn_reset_i;
-  end
+  assign load_ctx = ctx_done ? next_ctx_i : head_ctx_i;
 
   // NEXT SPLIT
   logic   [  TlpDwW-1:0] step_remain;
@@ -277,7 +280,7 @@ module hnt_completer_form
     end else if (ctx_done) begin
       cur_valid_q <= 1'b0;
       in_tlp_q    <= 1'b0;
-    end else if (fn_reset_i) begin
+    end else if (cancel_cur) begin
       cur_q.cancelled <= 1'b1;
       in_tlp_q        <= 1'b0;
     end else if (fire) begin
@@ -407,6 +410,21 @@ module hnt_completer_form
   assign err_o  = err_q;
   assign idle_o = !live;
 
+  // ABORT
+  // A completion left partly written by a cancelled context is dropped from
+  // the Cpl queue. Link down clears the queue on its own.
+  logic abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= cancel_cur && !link_reset_i && (fire ? !eop : in_tlp_q);
+    end
+  end
+
+  assign cpl_abort_o = abort_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [DwIdxW-1:0] expected_shift;
@@ -414,8 +432,8 @@ module hnt_completer_form
   assign expected_shift = dw_ptr_q - first_dw;
 
   cpl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
-    cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset_i)
+    cpl_valid_o && !cpl_ready_i && !cancel_cur |=> cpl_valid_o && $stable(
       cpl_beat_o
   ) && $stable(
       cpl_meta_o
@@ -442,6 +460,10 @@ module hnt_completer_form
   assert property (@(posedge clk) disable iff (!rst_n)
     fire && sop && !no_data && split_last
     |-> ({remain_dw_q, 2'b00} >= (TlpDwW + 2)'(remain_bytes_q) + (TlpDwW + 2)'(addr_q[1:0])));
+  no_valid_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_abort_o |-> !cpl_valid_o);
+  ends_only_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && ends_ctx |-> !cancel_cur);
   pop_only_responded :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop_o |-> head_responded_i);
   err_one_per_cycle :

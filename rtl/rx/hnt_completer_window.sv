@@ -12,6 +12,8 @@ module hnt_completer_window
     input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          fn_reset_i,
+    input  logic                          trim_i,           // first cycle of a function reset
+    input  logic                          clear_i,          // link down
     input  logic                          tgt_rsp_valid_i,
     output logic                          tgt_rsp_ready_o,
     input  tgt_rsp_t                      tgt_rsp_i,
@@ -43,8 +45,9 @@ module hnt_completer_window
   assign take = tgt_rsp_valid_i && tgt_rsp_ready_o;
   assign push = take && !ctx_i.cancelled;
 
-  // A local context has no response, so the pointer steps over it.
-  assign skip = !fn_reset_i && ctx_valid_i && local_ctx;
+  // A local context has no response, so the pointer steps over it, also in a
+  // function reset, where the contexts behind it may still be completed.
+  assign skip = ctx_valid_i && local_ctx;
   assign ctx_advance_o = skip || (take && tgt_rsp_i.last);
 
   // ROTATE
@@ -60,16 +63,35 @@ module hnt_completer_window
     end
   end
 
+  // OWED BEATS
+  // Beats already taken for the context at the response pointer. They are the
+  // youngest in the window, and a function reset drops them with the context.
+  logic [WindowCntW-1:0] owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if (ctx_advance_o || clear_i) begin
+      owed_q <= '0;
+    end else if (push && owed_q != WindowCntW'(WindowSlots)) begin
+      owed_q <= owed_q + 1'b1;
+    end
+  end
+
   // SLOTS
   logic [WindowCntW-1:0] kept;
+  logic [WindowCntW-1:0] trimmed;
 
-  assign kept = count_q - pop_i;
+  assign kept    = count_q - pop_i;
+  assign trimmed = (owed_q < kept) ? kept - owed_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (fn_reset_i) begin
+    end else if (clear_i) begin
       count_q <= '0;
+    end else if (trim_i) begin
+      count_q <= trimmed;
     end else begin
       count_q <= kept + WindowCntW'(push);
     end
@@ -127,6 +149,10 @@ module hnt_completer_window
   assert property (@(posedge clk) disable iff (!rst_n) push |-> kept < WindowCntW'(WindowSlots));
   pop_within_count :
   assert property (@(posedge clk) disable iff (!rst_n) pop_i <= count_q);
+  no_take_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) fn_reset_i |-> !take);
+  trim_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) trim_i |-> fn_reset_i);
   error_is_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     take && tgt_rsp_i.status != TgtOk |-> tgt_rsp_i.last);

@@ -11,6 +11,7 @@ module tb_hnt_completer;
   logic               cfg_pend;
   logic               cfg_adopted;
   logic               fn_reset;
+  logic               link_reset;
   logic               p_hdr_valid;
   logic               p_hdr_ready;
   hnt_rx_req_t        p_hdr;
@@ -35,6 +36,7 @@ module tb_hnt_completer;
   logic               cpl_ready;
   hnt_tx_beat_t       cpl_beat;
   hnt_tx_meta_t       cpl_meta;
+  logic               cpl_abort;
   logic               rx_msg_valid;
   logic               rx_msg_ready;
   hnt_msg_t           rx_msg;
@@ -48,6 +50,7 @@ module tb_hnt_completer;
       .cfg_pend_i     (cfg_pend),
       .cfg_adopted_o  (cfg_adopted),
       .fn_reset_i     (fn_reset),
+      .link_reset_i   (link_reset),
       .p_hdr_valid_i  (p_hdr_valid),
       .p_hdr_ready_o  (p_hdr_ready),
       .p_hdr_i        (p_hdr),
@@ -72,6 +75,7 @@ module tb_hnt_completer;
       .cpl_ready_i    (cpl_ready),
       .cpl_beat_o     (cpl_beat),
       .cpl_meta_o     (cpl_meta),
+      .cpl_abort_o    (cpl_abort),
       .rx_msg_valid_o (rx_msg_valid),
       .rx_msg_ready_i (rx_msg_ready),
       .rx_msg_o       (rx_msg),
@@ -101,6 +105,9 @@ module tb_hnt_completer;
     longint      start;
     longint      stop;
     longint      base_dw;
+    bit          local_ur;      // answered by the completer itself
+    bit          optional;      // may be dropped by a function reset
+    bit          dying;         // cancelled, may still finish the completion open at the reset
   } exp_cpl_t;
 
   typedef struct {
@@ -129,35 +136,41 @@ module tb_hnt_completer;
   typedef struct {
     err_e         etype;
     logic [127:0] hdr;
+    int unsigned  id;
   } exp_err_t;
 
   // STATE
-  hnt_rx_req_t  p_hdr_q          [$];
-  beat_t        p_data_q         [$];
-  bit           p_last_q         [$];
-  hnt_rx_req_t  np_hdr_q         [$];
-  hnt_tgt_req_t exp_wr_q         [$];
-  hnt_msg_t     exp_msg_q        [$];
-  exp_np_t      exp_np_q         [$];
-  exp_cpl_t     exp_cpl_q        [$];
-  exp_err_t     exp_err_q        [$];
-  rsp_job_t     job_q            [$];
-  bit           posted_kept      [$];  // per posted entry: reaches an output
-  int unsigned  kept_before      [$];  // kept entries among the first n
-  int unsigned  posted_generated;
-  int unsigned  posted_delivered;
-  int unsigned  next_id;
-  int unsigned  errors;
-  longint       cycle;
-  longint       last_progress;
-  int unsigned  cpl_count;
-  int unsigned  ready_pct;
-  size_e        mps;
-  logic         rcb_128;
-  rid_t         completer_id;
+  hnt_rx_req_t p_hdr_q[$];
+  beat_t p_data_q[$];
+  bit p_last_q[$];
+  hnt_rx_req_t np_hdr_q[$];
+  hnt_tgt_req_t exp_wr_q[$];
+  hnt_msg_t exp_msg_q[$];
+  exp_np_t exp_np_q[$];
+  exp_cpl_t exp_cpl_q[$];
+  exp_err_t exp_err_q[$];
+  rsp_job_t job_q[$];
+  bit posted_kept[$];  // per posted entry: reaches an output
+  int unsigned kept_before[$];  // kept entries among the first n
+  int unsigned posted_generated;
+  int unsigned posted_delivered;
+  int unsigned next_id;
+  bit answered[int unsigned];  // response accepted whole
+  int unsigned np_id_q[$];  // ids of np_hdr_q
+  int unsigned errors;
+  longint cycle;
+  longint last_progress;
+  int unsigned cpl_count;
+  int unsigned ready_pct;
+  size_e mps;
+  logic rcb_128;
+  rid_t completer_id;
 
-  bit           debug;
-  int unsigned  force_delay;
+  bit debug;
+  int unsigned force_delay;
+  int force_pick;  // request kind of gen_nonposted, random when negative
+  longint reset_start_cycle;
+  longint cpl_sop_cycle;
 
   // HELPERS
   function automatic dw_t gen_dw(int unsigned id, int unsigned idx);
@@ -441,7 +454,7 @@ module tb_hnt_completer;
     int unsigned       count;
     e = '0;
     id = next_id++;
-    pick = fixed_read ? 0 : $urandom_range(0, 99);
+    pick = fixed_read ? 0 : (force_pick >= 0 ? force_pick : $urandom_range(0, 99));
     e.requester_id = 16'($urandom);
     e.tag = 8'($urandom);
     e.tc = 3'($urandom);
@@ -449,7 +462,7 @@ module tb_hnt_completer;
     e.bar_id = 2'($urandom_range(0, 2));
     e.stamp = 8'(posted_generated);
     status = TgtOk;
-    if ($urandom_range(0, 99) < 5 && !fixed_read) begin
+    if ($urandom_range(0, 99) < 5 && !fixed_read && force_pick < 0) begin
       status = ($urandom_range(0, 1) != 0) ? TgtUr : TgtCa;
     end
     x.id = id;
@@ -504,7 +517,7 @@ module tb_hnt_completer;
         end else begin
           push_nodata((status == TgtUr) ? CplUr : CplCa, count, 7'(first), e.requester_id, e.tag,
                       e.tc, e.attr);
-          exp_err_q.push_back('{(status == TgtUr) ? ErrUnsupReq : ErrCplAbort, e.hdr_raw});
+          exp_err_q.push_back('{(status == TgtUr) ? ErrUnsupReq : ErrCplAbort, e.hdr_raw, id});
         end
       end
     end else if (pick < 92) begin
@@ -512,7 +525,7 @@ module tb_hnt_completer;
       bit wr;
       bit type1;
       wr = pick >= 81;
-      type1 = $urandom_range(0, 9) == 0;
+      type1 = $urandom_range(0, 9) == 0 && force_pick < 0;
       e.kind = type1 ? ReqUr : (wr ? ReqCfgWr : ReqCfgRd);
       e.first_be = rand_be();
       e.last_be = 4'h0;
@@ -548,7 +561,7 @@ module tb_hnt_completer;
         if (status != TgtOk) begin
           push_nodata((status == TgtUr) ? CplUr : CplCa, 4, 7'h00, e.requester_id, e.tag, e.tc,
                       e.attr);
-          exp_err_q.push_back('{(status == TgtUr) ? ErrUnsupReq : ErrCplAbort, e.hdr_raw});
+          exp_err_q.push_back('{(status == TgtUr) ? ErrUnsupReq : ErrCplAbort, e.hdr_raw, id});
         end else if (wr) begin
           push_nodata(CplSc, 4, 7'h00, e.requester_id, e.tag, e.tc, e.attr);
         end else begin
@@ -577,7 +590,12 @@ module tb_hnt_completer;
                            e.first_be, e.addr);
       push_nodata(CplUr, 4, 7'h00, e.requester_id, e.tag, e.tc, e.attr);
     end
+    exp_cpl_q[$].id = id;
+    exp_cpl_q[$].local_ur = !x.to_target;
+    exp_cpl_q[$].optional = 1'b0;
+    exp_cpl_q[$].dying = 1'b0;
     np_hdr_q.push_back(e);
+    np_id_q.push_back(id);
     if (x.to_target) begin
       exp_np_q.push_back(x);
     end
@@ -613,7 +631,10 @@ module tb_hnt_completer;
           p_data_valid <= 1'b1;
         end
       end
-      if (np_hdr_valid && np_hdr_ready) void'(np_hdr_q.pop_front());
+      if (np_hdr_valid && np_hdr_ready) begin
+        void'(np_hdr_q.pop_front());
+        void'(np_id_q.pop_front());
+      end
       if (!np_hdr_valid || np_hdr_ready) begin
         np_hdr_valid <= 1'b0;
         if (np_hdr_q.size() > int'(np_hdr_valid && np_hdr_ready) && $urandom_range(
@@ -727,6 +748,7 @@ module tb_hnt_completer;
         if (tgt_rsp_valid && tgt_rsp_ready) begin
           last_progress <= cycle;
           if (tgt_rsp.last) begin
+            answered[job_q[0].id] = 1'b1;
             void'(job_q.pop_front());
             beat = 0;
           end else begin
@@ -859,24 +881,10 @@ module tb_hnt_completer;
 
   // Each candidate configuration is tried, and the completion must match one
   // of them exactly.
-  function automatic void check_cpl();
-    exp_cpl_t x;
+  function automatic int match_cands(exp_cpl_t x);
     exp_cpl_t c;
     longint   boundary;
     int       hit;
-    cpl_count++;
-    if (exp_cpl_q.size() == 0) begin
-      $error("unexpected completion");
-      errors++;
-      return;
-    end
-    x = exp_cpl_q[0];
-    if (tlp_cands.size() == 0) begin
-      $error("completion %0d offered while no configuration was in force", cpl_count);
-      errors++;
-      void'(exp_cpl_q.pop_front());
-      return;
-    end
     hit = -1;
     foreach (tlp_cands[k]) begin
       if (hit < 0) begin
@@ -888,6 +896,34 @@ module tb_hnt_completer;
         if (compare_cpl(c, tlp_cands[k].id, 1'b0) == 0) hit = k;
       end
     end
+    return hit;
+  endfunction
+
+  function automatic void check_cpl();
+    exp_cpl_t x;
+    exp_cpl_t c;
+    longint   boundary;
+    int       hit;
+    cpl_count++;
+    if (exp_cpl_q.size() == 0) begin
+      $error("unexpected completion");
+      errors++;
+      return;
+    end
+    if (tlp_cands.size() == 0) begin
+      $error("completion %0d offered while no configuration was in force", cpl_count);
+      errors++;
+      void'(exp_cpl_q.pop_front());
+      return;
+    end
+    // A UR answered inside the block just before a reset may be dropped by it
+    while (exp_cpl_q.size() > 1 && exp_cpl_q[0].optional && match_cands(
+        exp_cpl_q[0]
+    ) < 0) begin
+      void'(exp_cpl_q.pop_front());
+    end
+    x   = exp_cpl_q[0];
+    hit = match_cands(x);
     if (hit < 0) begin
       cfg_rec_t last;
       last = tlp_cands[tlp_cands.size()-1];
@@ -913,8 +949,17 @@ module tb_hnt_completer;
         errors++;
       end
     end
-    if (x.dynamic && hit >= 0 && boundary < x.stop) begin
+    if (x.dying) begin
+      // Only a completion started in the first cycle of the reset may end
+      if (cpl_sop_cycle > reset_start_cycle) begin
+        $error("completion of a cancelled request started %0d cycles into a reset",
+               cpl_sop_cycle - reset_start_cycle);
+        errors++;
+      end
+      void'(exp_cpl_q.pop_front());
+    end else if (x.dynamic && hit >= 0 && boundary < x.stop) begin
       exp_cpl_q[0].start = boundary;
+      exp_cpl_q[0].optional = 1'b0;
     end else begin
       void'(exp_cpl_q.pop_front());
     end
@@ -974,9 +1019,22 @@ module tb_hnt_completer;
       cpl_open  <= 1'b0;
       cpl_beats <= 0;
     end else begin
-      if (fn_reset) begin
+      if (link_reset) begin
         cpl_open <= 1'b0;
         offer_open = 1'b0;
+      end
+      if (cpl_abort) begin
+        if (!cpl_open || exp_cpl_q.size() == 0 || !exp_cpl_q[0].dying) begin
+          $error("completion aborted that was not open for a cancelled request");
+          errors++;
+        end else begin
+          void'(exp_cpl_q.pop_front());
+        end
+        if (cycle != reset_start_cycle + 1) begin
+          $error("completion aborted %0d cycles after a reset began", cycle - reset_start_cycle);
+          errors++;
+        end
+        cpl_open <= 1'b0;
       end
       if (cpl_valid && cpl_beat.sop && !offer_open) begin
         capture_cands();
@@ -991,6 +1049,7 @@ module tb_hnt_completer;
             errors++;
           end
           cpl_dws = {};
+          cpl_sop_cycle = cycle;
           meta_dw = int'(cpl_meta.tlp_dw);
           meta_credits = int'(cpl_meta.data_credits);
           meta_ro = cpl_meta.ro;
@@ -1045,13 +1104,51 @@ module tb_hnt_completer;
     end
   end
 
-  // Nothing moves on any port in function reset
+  // Only completions of answered requests move in function reset, and none
+  // once the completer reports idle
   always @(posedge clk) begin
     if (rst_n && fn_reset) begin
       if (p_hdr_ready || p_data_ready || np_hdr_ready || tgt_p_valid || tgt_np_valid
-          || tgt_rsp_ready || cpl_valid || rx_msg_valid) begin
+          || tgt_rsp_ready || rx_msg_valid) begin
         $error("transfer offered in function reset");
         errors++;
+      end
+      if (cpl_valid && (fn_idle || link_reset)) begin
+        $error("completion offered in function reset with fn_idle %b, link_reset %b", fn_idle,
+               link_reset);
+        errors++;
+      end
+    end
+  end
+
+  // FN_IDLE TIMING
+  // Idle must wait for every kept completion to be queued whole, and follow
+  // the last completion offered by one cycle.
+  int unsigned idle_lag;
+
+  function automatic bit kept_owed();
+    foreach (exp_cpl_q[k]) begin
+      if (!exp_cpl_q[k].optional && !exp_cpl_q[k].dying) return 1'b1;
+    end
+    return cpl_open && !cpl_abort && !(exp_cpl_q.size() != 0 && exp_cpl_q[0].dying);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !fn_reset) begin
+      idle_lag <= 0;
+    end else if (cycle > reset_start_cycle) begin
+      if (fn_idle && kept_owed()) begin
+        $error("fn_idle with %0d completions of answered requests not queued", exp_cpl_q.size());
+        errors++;
+      end
+      if (cpl_valid) begin
+        idle_lag <= 0;
+      end else if (!fn_idle && !kept_owed()) begin
+        idle_lag <= idle_lag + 1;
+        if (idle_lag >= 1) begin
+          $error("fn_idle %0d cycles after the last kept completion", idle_lag + 1);
+          errors++;
+        end
       end
     end
   end
@@ -1122,36 +1219,75 @@ module tb_hnt_completer;
     wait_drained();
   endtask
 
-  // Function reset in the middle of random traffic, then new traffic that
-  // must not be answered by the old responses.
-  task automatic reset_phase(int unsigned requests, int unsigned max_len);
-    int unsigned waited;
-    for (int unsigned r = 0; r < requests; r++) begin
-      if ($urandom_range(0, 2) == 0) gen_posted();
-      gen_nonposted(max_len);
+  // Expected outcome of a reset starting at the next clock edge. A function
+  // reset keeps every request answered whole and the URs before the last of
+  // them. It cancels the first request still owed a response and every one
+  // after it. URs between the two may go either way. Link down cancels all.
+  function automatic void expect_reset(bit link);
+    exp_cpl_t kept_q        [$];
+    bit       kept_id       [int unsigned];
+    exp_err_t kept_err_q    [$];
+    int       last_answered;
+    int       first_owed;
+    last_answered = -1;
+    first_owed = exp_cpl_q.size();
+    foreach (exp_cpl_q[k]) begin
+      if (!exp_cpl_q[k].local_ur && first_owed == exp_cpl_q.size()) begin
+        if (answered.exists(exp_cpl_q[k].id)) begin
+          last_answered = k;
+        end else begin
+          first_owed = k;
+        end
+      end
     end
-    repeat ($urandom_range(20, 600)) @(posedge clk);
-    @(negedge clk);
-    $display("function reset with %0d responses owed, %0d completions and %0d writes pending",
-             job_q.size(), exp_cpl_q.size(), exp_wr_q.size());
-    fn_reset = 1'b1;
+    foreach (exp_cpl_q[k]) begin
+      exp_cpl_t x;
+      x = exp_cpl_q[k];
+      if (link) continue;
+      if (k <= last_answered) begin
+        kept_q.push_back(x);
+        kept_id[x.id] = 1'b1;
+      end else if (k < first_owed) begin
+        x.optional = 1'b1;
+        kept_q.push_back(x);
+      end else if (k == 0 && k == first_owed) begin
+        x.dying = 1'b1;
+        kept_q.push_back(x);
+      end
+    end
+    foreach (exp_err_q[k]) begin
+      if (kept_id.exists(exp_err_q[k].id)) kept_err_q.push_back(exp_err_q[k]);
+    end
+    $display("%s with %0d responses owed: %0d of %0d completion records kept (%0d answered)",
+             link ? "link down" : "function reset", job_q.size(), kept_q.size(), exp_cpl_q.size(),
+             last_answered + 1);
+    exp_cpl_q = kept_q;
+    exp_err_q = kept_err_q;
+    reset_start_cycle = cycle;
+  endfunction
+
+  // The reset itself, entered at a negative edge
+  task automatic do_reset(bit link);
+    int unsigned waited;
+    expect_reset(link);
+    fn_reset   = 1'b1;
+    link_reset = link;
     repeat (2) @(posedge clk);
     // The buffer drops everything, and whatever was not handed on is lost.
     p_hdr_q = {};
     p_data_q = {};
     p_last_q = {};
     np_hdr_q = {};
+    np_id_q = {};
     exp_wr_q = {};
     exp_msg_q = {};
     exp_np_q = {};
-    exp_cpl_q = {};
-    exp_err_q = {};
     posted_kept = {};
     kept_before = {0};
     posted_generated = 0;
     posted_delivered = 0;
     waited = 2;
-    while (!fn_idle && waited < 64) begin
+    while (!fn_idle && waited < StallLimit) begin
       @(posedge clk);
       waited++;
     end
@@ -1159,17 +1295,92 @@ module tb_hnt_completer;
       $error("completer not idle %0d cycles into a function reset", waited);
       errors++;
     end
+    $display("FIGURE completer_reset_idle_cycles %0d", waited);
+    @(posedge clk);
+    foreach (exp_cpl_q[k]) begin
+      if (!exp_cpl_q[k].optional && !exp_cpl_q[k].dying) begin
+        $error("completion of answered request %0d missing at fn_idle", exp_cpl_q[k].id);
+        errors++;
+      end
+    end
+    exp_cpl_q = {};
+    if (exp_err_q.size() != 0) begin
+      $error("%0d error events of answered requests missing at fn_idle", exp_err_q.size());
+      errors++;
+    end
+    exp_err_q = {};
     repeat ($urandom_range(0, 20)) @(posedge clk);
     @(negedge clk);
-    fn_reset = 1'b0;
+    fn_reset   = 1'b0;
+    link_reset = 1'b0;
     if (p_done_count != 0) begin
       $error("done count %0d after a function reset", p_done_count);
       errors++;
     end
+  endtask
+
+  // Function reset in the middle of random traffic, then new traffic that
+  // must not be answered by the old responses.
+  task automatic reset_phase(int unsigned requests, int unsigned max_len);
+    int unsigned saved_ready;
+    saved_ready = ready_pct;
+    // A slow Cpl queue leaves answered requests waiting at the reset, mostly
+    // with short reads, so that several of them are answered whole.
+    if ($urandom_range(0, 1) == 0) ready_pct = $urandom_range(3, 15);
+    for (int unsigned r = 0; r < requests; r++) begin
+      if ($urandom_range(0, 2) == 0) gen_posted();
+      gen_nonposted((ready_pct < 20) ? 24 : max_len);
+    end
+    repeat ($urandom_range(20, 600)) @(posedge clk);
+    @(negedge clk);
+    do_reset($urandom_range(0, 3) == 0);
+    ready_pct = saved_ready;
     for (int unsigned r = 0; r < requests; r++) begin
       if ($urandom_range(0, 2) == 0) gen_posted();
       gen_nonposted(max_len);
     end
+    wait_drained();
+  endtask
+
+  // A 4 KB read and a configuration write, both answered, with their
+  // completions held back by a slow Cpl queue, and a 1 KB read whose response
+  // is partly taken. The reset must queue the first two whole and cancel the
+  // third, whose late response must answer nothing after the reset.
+  task automatic answered_reset_phase(size_e new_mps);
+    int unsigned read_id;
+    int unsigned write_id;
+    int unsigned owed_id;
+    int unsigned waited;
+    set_cfg(new_mps, 1'b0, completer_id);
+    feed_pct    = 100;
+    tgt_pct     = 100;
+    ready_pct   = 10;
+    force_delay = 1;
+    read_id     = next_id;
+    gen_nonposted_read(1024);
+    write_id   = next_id;
+    force_pick = 85;
+    gen_nonposted(1);
+    force_pick = -1;
+    owed_id    = next_id;
+    gen_nonposted_read(256);
+    force_delay = 0;
+    waited = 0;
+    while (!answered.exists(
+        write_id
+    ) && waited < StallLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    if (!answered.exists(read_id) || !answered.exists(write_id) || answered.exists(owed_id)) begin
+      $error("directed reset: requests %0d and %0d not answered, or %0d answered", read_id,
+             write_id, owed_id);
+      errors++;
+    end
+    do_reset(1'b0);
+    ready_pct = 90;
+    for (int unsigned r = 0; r < 20; r++) gen_nonposted(64);
     wait_drained();
   endtask
 
@@ -1284,7 +1495,11 @@ module tb_hnt_completer;
     x.req.last_be = 4'hf;
     x.req.last = 1'b1;
     split_model(x.id, e.addr, 4, 4'hf, 4'hf, e.requester_id, e.tag, 3'b000, 3'b000);
+    exp_cpl_q[$].local_ur = 1'b0;
+    exp_cpl_q[$].optional = 1'b0;
+    exp_cpl_q[$].dying = 1'b0;
     np_hdr_q.push_back(e);
+    np_id_q.push_back(x.id);
     exp_np_q.push_back(x);
   endfunction
 
@@ -1321,6 +1536,10 @@ module tb_hnt_completer;
     cfg_next = '0;
     cfg_pend = 1'b0;
     fn_reset = 1'b0;
+    link_reset = 1'b0;
+    force_pick = -1;
+    reset_start_cycle = 0;
+    cpl_sop_cycle = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -1333,6 +1552,10 @@ module tb_hnt_completer;
     throughput_probe(Size4096, 1'b0);
     throughput_probe(Size128, 1'b0);
     throughput_probe(Size256, 1'b1);
+    if (resets) begin
+      answered_reset_phase(Size128);
+      answered_reset_phase(Size512);
+    end
 
     for (int unsigned ph = 0; ph < phases; ph++) begin
       size_e new_mps;
