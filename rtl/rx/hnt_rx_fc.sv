@@ -126,6 +126,15 @@ module hnt_rx_fc
       need_data[lane] = seg_i[lane].data_credits;
       free_hdr[lane] = is_posted[lane] ? free.ph : free.nph;
       free_data[lane] = is_posted[lane] ? free.pd : free.npd;
+      // A lane-1 TLP may use the credits of a lane-0 TLP dropped in the same
+      // beat, which return a cycle later, so a free count can be negative for
+      // one cycle. The top bit is its sign, and a negative count admits nothing.
+      if (free_hdr[lane][HdrCrW-1]) begin
+        free_hdr[lane] = '0;
+      end
+      if (free_data[lane][DataCrW-1]) begin
+        free_data[lane] = '0;
+      end
       if (!seg_i[lane].hdr.fmt[1]) begin
         len_dw[lane] = '0;
       end else if (seg_i[lane].hdr.length == '0) begin

@@ -169,18 +169,27 @@ module hnt_rx_fc_credit
     && free_q.pd + returned.pd <= Advertised.pd
     && free_q.nph + returned.nph <= Advertised.nph
     && free_q.npd + returned.npd <= Advertised.npd);
+  // A free count is negative for one cycle at most, after a lane-1 TLP used
+  // the credits of a lane-0 TLP dropped in the same beat.
   hdr_outstanding_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_q.ph <= HdrCrW'(MaxHdrOutstanding) && free_q.nph <= HdrCrW'(MaxHdrOutstanding));
+    (free_q.ph[HdrCrW-1] || free_q.ph <= HdrCrW'(MaxHdrOutstanding))
+    && (free_q.nph[HdrCrW-1] || free_q.nph <= HdrCrW'(MaxHdrOutstanding)));
   data_outstanding_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_q.pd <= DataCrW'(MaxDataOutstanding) && free_q.npd <= DataCrW'(MaxDataOutstanding));
+    (free_q.pd[DataCrW-1] || free_q.pd <= DataCrW'(MaxDataOutstanding))
+    && (free_q.npd[DataCrW-1] || free_q.npd <= DataCrW'(MaxDataOutstanding)));
+  negative_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset_i || fn_reset_i)
+    free_q.ph[HdrCrW-1] || free_q.nph[HdrCrW-1] || free_q.pd[DataCrW-1] || free_q.npd[DataCrW-1]
+    |=> !(free_q.ph[HdrCrW-1] || free_q.nph[HdrCrW-1] || free_q.pd[DataCrW-1]
+          || free_q.npd[DataCrW-1]));
   no_consume_beyond_free :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset_i)
-    consume.ph <= free_q.ph + returned.ph
-    && consume.pd <= free_q.pd + returned.pd
-    && consume.nph <= free_q.nph + returned.nph
-    && consume.npd <= free_q.npd + returned.npd);
+    consume.ph <= free_q.ph + returned.ph + release_i.ph
+    && consume.pd <= free_q.pd + returned.pd + release_i.pd
+    && consume.nph <= free_q.nph + returned.nph + release_i.nph
+    && consume.npd <= free_q.npd + returned.npd + release_i.npd);
   completion_infinite :
   assert property (@(posedge clk) disable iff (!rst_n)
     fc_alloc_o.cplh == '0 && fc_alloc_o.cpld == '0);
