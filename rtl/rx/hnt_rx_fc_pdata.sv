@@ -123,8 +123,11 @@ module hnt_rx_fc_pdata
   logic  [ TlpDwW-1:0] len_minus1  [Lanes];
   logic  [   PosW-1:0] end_pos     [Lanes];
   logic  [DataCrW-1:0] body_credits[Lanes];
-  logic                desc_valid;
+  logic                fifo_valid;
+  logic                fifo_pop;
+  desc_t               fifo_desc;
   logic                desc_empty;
+  logic                desc_valid;
   logic                desc_pop;
   desc_t               desc;
 
@@ -151,9 +154,9 @@ module hnt_rx_fc_pdata
       .push0_data_i(desc_new[0]),
       .push1_i     (desc_push_i[1]),
       .push1_data_i(desc_new[1]),
-      .out_valid_o (desc_valid),
-      .out_ready_i (desc_pop),
-      .out_data_o  (desc),
+      .out_valid_o (fifo_valid),
+      .out_ready_i (fifo_pop),
+      .out_data_o  (fifo_desc),
       .empty_o     (desc_empty)
   );
 
@@ -179,9 +182,39 @@ module hnt_rx_fc_pdata
   logic                s1_beat_q;
   logic                s2_valid_q;
 
+  // DESCRIPTOR HEAD
+  // The head descriptor and the lines of its next beat sit in flops, so the
+  // read issue and the ring's read enable start from registers instead of the
+  // FIFO's read mux and an adder.
+  logic [  LineAw-1:0] line_a_q;
+  logic [  LineAw-1:0] line_b_q;
+  logic                head_load;
+
+  assign head_load = !desc_valid || desc_pop;
+  assign fifo_pop  = head_load && fifo_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid <= 1'b0;
+      desc       <= '0;
+      line_a_q   <= '0;
+      line_b_q   <= '0;
+    end else if (clear_i) begin
+      desc_valid <= 1'b0;
+    end else if (head_load) begin
+      desc_valid <= fifo_valid;
+      desc       <= fifo_desc;
+      line_a_q   <= fifo_desc.pos[PosW-1:DwIdxW];
+      line_b_q   <= fifo_desc.pos[PosW-1:DwIdxW] + 1'b1;
+    end else if (issue_beat) begin
+      line_a_q <= line_a_q + 1'b1;
+      line_b_q <= line_b_q + 1'b1;
+    end
+  end
+
   assign head_line = head[PosW-1:DwIdxW];
-  assign line_a    = desc.pos[PosW-1:DwIdxW] + LineAw'(beat_q);
-  assign line_b    = line_a + 1'b1;
+  assign line_a    = line_a_q;
+  assign line_b    = line_b_q;
   assign offset    = desc.pos[DwIdxW-1:0];
   assign last      = (beat_q == desc.last_beat);
   assign need_b    = (offset != '0) && (line_a != desc.end_line);
@@ -365,10 +398,10 @@ module hnt_rx_fc_pdata
       .count_o    (out_count)
   );
 
-  assign out_pop    = out_valid_o && out_ready_i;
+  assign out_pop = out_valid_o && out_ready_i;
   assign out_data_o = out_beat.data;
   assign out_last_o = out_beat.last;
-  assign idle_o     = desc_empty && !s1_beat_q && !s1_fill_q && !s2_valid_q && !out_valid_o;
+  assign idle_o     = desc_empty && !desc_valid && !s1_beat_q && !s1_fill_q && !s2_valid_q && !out_valid_o;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -376,6 +409,9 @@ module hnt_rx_fc_pdata
 
   assign writer_lead = open_line - line_a;
 
+  head_lines :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    desc_valid |-> line_a_q == desc.pos[PosW-1:DwIdxW] + LineAw'(beat_q) && line_b_q == line_a_q + 1'b1);
   out_space :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i) s2_valid_q |-> out_in_ready);
   one_ram_read :
