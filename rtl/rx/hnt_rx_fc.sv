@@ -115,6 +115,24 @@ module hnt_rx_fc
 
   assign seg_dws = line_t'(seg_data_i);
 
+  // FREE CREDITS
+  // A lane-1 TLP may use the credits of a lane-0 TLP dropped in the same beat,
+  // which return a cycle later, so a free count can be negative for one cycle.
+  // The top bit is its sign, and a negative count admits nothing. The counts
+  // are clamped from the counter flops, ahead of the segment's type select.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Completion fields are never read
+  hnt_fc_cnt_t free_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    free_pos     = free;
+    free_pos.ph  = free.ph[HdrCrW-1] ? '0 : free.ph;
+    free_pos.nph = free.nph[HdrCrW-1] ? '0 : free.nph;
+    free_pos.pd  = free.pd[DataCrW-1] ? '0 : free.pd;
+    free_pos.npd = free.npd[DataCrW-1] ? '0 : free.npd;
+  end
+
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       present[lane] = seg_beat_valid_i && seg_i[lane].valid && !link_reset_i;
@@ -124,17 +142,8 @@ module hnt_rx_fc
                           || seg_i[lane].route == RouteDrop);
       start[lane] = present[lane] && seg_i[lane].sop && mine[lane];
       need_data[lane] = seg_i[lane].data_credits;
-      free_hdr[lane] = is_posted[lane] ? free.ph : free.nph;
-      free_data[lane] = is_posted[lane] ? free.pd : free.npd;
-      // A lane-1 TLP may use the credits of a lane-0 TLP dropped in the same
-      // beat, which return a cycle later, so a free count can be negative for
-      // one cycle. The top bit is its sign, and a negative count admits nothing.
-      if (free_hdr[lane][HdrCrW-1]) begin
-        free_hdr[lane] = '0;
-      end
-      if (free_data[lane][DataCrW-1]) begin
-        free_data[lane] = '0;
-      end
+      free_hdr[lane] = is_posted[lane] ? free_pos.ph : free_pos.nph;
+      free_data[lane] = is_posted[lane] ? free_pos.pd : free_pos.npd;
       if (!seg_i[lane].hdr.fmt[1]) begin
         len_dw[lane] = '0;
       end else if (seg_i[lane].hdr.length == '0) begin
