@@ -632,11 +632,13 @@ Rules:
   function leaves reset. A request whose response was accepted whole on the
   target port before the reset began is answered. Every answered request, and
   every UR that the block answers itself ahead of the last answered request,
-  is completed as usual (split at RCB and MPS, each completion TLP whole). The
-  first request still owed a response, or not yet accepted on ``tgt_np``, is
-  cancelled together with every request after it. A UR that the block answers
-  itself and that lies between the last answered request and the first
-  cancelled one may be completed or cancelled.
+  is completed as usual, each completion TLP whole. A completion started after
+  ``cfg_req`` rose may already be split at the RCB and MPS of the struct that
+  requested the FLR, as for any change of those fields. The first request
+  still owed a response, or not yet accepted on ``tgt_np``, is cancelled
+  together with every request after it. A UR that the block answers itself and
+  that lies between the last answered request and the first cancelled one may
+  be completed or cancelled.
 * The FLR acknowledge waits until every completion of an answered request has
   been queued whole for transmission. They are sent like other queued
   completions, so completion credits withheld by the link partner can delay the
