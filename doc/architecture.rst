@@ -113,6 +113,17 @@ overflow. The parser must set ``store`` on every posted TLP with data and give
 ``data_credits`` as ceil(Length/4), which assertions check. A TLP arriving when its
 credits are not free is a Receiver Overflow and is dropped.
 
+A TLP starting in lane 1 may use the credits of a lane-0 TLP dropped in the
+same beat. The counters get those back one cycle later, so a free count can be
+negative for that cycle. Its top bit is read as a sign, and a negative count
+admits nothing.
+
+The data reader keeps the head descriptor and the ring lines of its next beat
+in flops. It loads the next descriptor from the FIFO in the cycle that issues
+the last beat of the current one, so the drain runs at one beat per cycle
+across entries. A descriptor that finds the FIFO empty takes one cycle more to
+its first read than a read straight from the FIFO would.
+
 ``p_rcv_count_o`` counts posted entries committed. Its value one cycle after
 the beat that committed a TLP includes that TLP. Each non-posted entry records
 it in ``stamp``. ``hnt_completer`` counts posted entries finished
