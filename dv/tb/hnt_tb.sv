@@ -2641,6 +2641,7 @@ module hnt_tb;
       default: begin
         bit handled;
         run_directed_test(test_name, handled);
+        if (!handled) run_review_test(test_name, handled);
         if (!handled) tb_fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -2660,5 +2661,6 @@ module hnt_tb;
 
   // DIRECTED DESIGN-REVIEW TESTS
 `include "hnt_tb_directed.svh"
+`include "hnt_tb_review.svh"
 
 endmodule
