@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below is a case that failed on the
 plan as first written, with the fix now built into the design. A second
-reading of the plan later added the cases R-1 to R-6. The last column names the
-test or run that covers the case, or says that none does yet.
+reading of the plan later added the cases R-1 to R-6, and a review of the
+design as built (after the first release of all eight units) added AB-1 to
+AB-7. The last column names the test or run that covers the case, or says that
+none does yet. A test listed in the known issues still fails on the design.
 
 .. list-table::
    :header-rows: 1
@@ -140,3 +142,81 @@ test or run that covers the case, or says that none does yet.
        discards the rest of an aborted one. FLR and link down reset the
        function's DMA engines with the block.
      - Top tests ``r6_bme_abort_write`` and ``bme_abort``.
+   * - AB-1
+     - A 4 KB BAR read is followed by the configuration write that sets
+       Initiate FLR. The target answers both, but the read's completions still
+       occupy the Cpl queue, so the write's completion is not yet queued when
+       the FLR starts. The FLR drops every context, answered ones included, and
+       the host's configuration write times out. Replay waits and finite
+       completion credits make it more likely.
+     - high
+     - A function reset cancels only contexts whose response has not fully
+       arrived. Answered contexts still form and queue their completions, and
+       the FLR acknowledge waits until they are queued whole.
+     - Top test ``ab1_flr_answered`` (known issue).
+   * - AB-2
+     - A message taken in the cycle after the last beat of a short write gets
+       its posted number before the write TLP, still in the realigner, reaches
+       the posted queue, so the message leaves first. After a 4 KB write the
+       message can pass up to two whole TLPs of the write.
+     - high
+     - A message is ordered behind every write TLP whose last byte was accepted
+       before it, as reads are.
+     - Top tests ``ab2_msg_after_write_16`` and ``ab2_msg_after_write_4k``
+       (known issues). Each also checks that a message taken before a write's
+       first data beat stays ahead of the write.
+   * - AB-3
+     - FLR retires 200 outstanding reads at MPS 512 into quarantine, which
+       releases the completion MPS limit. Software lowers MPS to 128, and the
+       late 512-byte completions of the retired tags are taken as Malformed
+       (fatal) instead of being dropped in silence.
+     - high
+     - The receive limit for completions is lowered only when no tag is live
+       or in quarantine.
+     - Top test ``ab3_flr_quarantine_mps`` (known issue). The log cannot hold
+       200 reads of 4 KB, so the test keeps four 4 KB reads and 196 short ones
+       outstanding.
+   * - AB-4
+     - With two transmit starts per beat, two reads can start in one beat, but
+       the tag table takes one sent report per beat. The second tag's timer
+       never starts, and its completion is flagged as arriving before the read
+       was sent.
+     - high
+     - Two read starts and tags per beat reach the tag table. Queues get a
+       second head where two TLPs of one class can leave in a beat, and the
+       credit check and order numbers of the second TLP count the first.
+     - Top tests ``ab4_two_starts`` (reads and 1-DW completions released from
+       withheld credits, a dropped read that must time out, and the figure
+       ``short_tlps_per_beat_queued``) and ``ab4_two_starts_random`` (known
+       issues until two starts per beat are built).
+   * - AB-5
+     - With the log freed per line and lines shared between tags, a shared line
+       cannot be freed while one of its tags waits, yet the DW count shows
+       space. Reads are granted on it and their completions find no line. With
+       unshared lines, two completions ending in one beat need two line writes
+       in one cycle.
+     - high
+     - Each read's data is stored by address-aligned 64-byte line, never
+       shared, with one line reserved per chunk. Completions of one read split
+       only at RCB boundaries, so each line is written whole by one completion.
+       Lines are freed per bank, with a write buffer.
+     - Top tests ``ab5_log_full_waiting`` (known issue: the log is still freed
+       at its tail, so one waiting read holds back every stream) and
+       ``ab5_rcb_rule_broken``, and ``rx_throughput`` for the random-order
+       figure.
+   * - AB-6
+     - A change of requester ID fails every outstanding read, because
+       completions are checked against the current ID rather than the one each
+       read was sent with.
+     - medium
+     - Each completion is checked against the requester ID that its read
+       carried.
+     - Top test ``ab6_rid_change`` (known issue).
+   * - AB-7
+     - A DMA read taken while Bus Master Enable is low is not aborted if Bus
+       Master Enable is set again before the read engine splits it. The write
+       engine counts such requests, the read engine does not.
+     - medium
+     - Reads taken while Bus Master Enable is low are counted and aborted, as
+       writes are.
+     - Top test ``ab7_bme_read_abort`` (known issue).
