@@ -863,6 +863,57 @@
     rm.n_misc++;
   endtask
 
+  // Link up a given number of cycles after rst_n ends. The read is offered during rst_n and
+  // taken before the first acknowledge, so under the all-zero configuration it is aborted.
+  task automatic rv_rst_then_link(int unsigned gap);
+    int lat;
+    int unsigned id;
+    longint end_edge;
+    dma_read(RdRegionLow + 64'hFA_0000, 512, 0, 0, 0);
+    drain(20_000);
+    rm.loose = 1;
+    fn_in_reset = 1;
+    link_down();
+    drop_function_state();
+    repeat (5) @(posedge clk);
+    rst_n <= 0;
+    repeat (10) @(posedge clk);
+    rm.cfg_force('0);
+    rv_offer_read(id, RdRegionLow + 64'hFA_8000 + 7);
+    rst_n <= 1;
+    repeat (gap) @(posedge clk);
+    rm.loose = 0;
+    fn_in_reset = 0;
+    end_edge = cycle + 1;
+    link_up(partner_credits(0));
+    begin
+      longint start;
+      start = cycle;
+      while (rv_first_accept == 0 && cycle - start < 2000) @(posedge clk);
+      $display("after rst_n and link up %0d cycles later: read request taken %0d cycles after the reset end",
+               gap, rv_first_accept - end_edge);
+      if (rv_first_accept == 0 || rv_first_accept > end_edge + 1 || rv_first_accept < end_edge)
+        tb_fail($sformatf("after rst_n and link up %0d cycles later the read request was not taken in the first cycle",
+                          gap));
+      while (!rm.dma_idle() && cycle - start < 5000) @(posedge clk);
+      if (rv_watch_beats[id] == 0 || rv_watch_err[id] != rv_watch_beats[id])
+        tb_fail($sformatf("read taken before the first acknowledge after rst_n delivered %0d beats, %0d with err",
+                          rv_watch_beats[id], rv_watch_err[id]));
+      if (find_read(0, RdRegionLow + 64'hFA_8000 + 7) >= 0)
+        tb_fail("read taken before the first acknowledge after rst_n was sent");
+      rm.n_misc++;
+    end
+    cfg_change(cfg_base, "initial", lat);
+    drain(20_000);
+  endtask
+
+  task automatic test_reset_early_link_up();
+    rv_rst_then_link(1);
+    for (int k = 0; k < 8; k++) dma_read(RdRegionLow + 64'hFB_8000 + 64'h200 * k, 512, k % 4, 0, 0);
+    drain(20_000);
+    min_checks = 20;
+  endtask
+
   task automatic test_reset_first_cycle_tag();
     hnt_cfg_t c;
     int lat;
@@ -870,9 +921,9 @@
     longint end_edge;
     tx_wait_pct = 10;
 
+    rv_rst_then_link(8);
+
     // rst_n with the link down, configuration, then link up
-    dma_read(RdRegionLow + 64'hFA_0000, 512, 0, 0, 0);
-    drain(20_000);
     rm.loose = 1;
     fn_in_reset = 1;
     link_down();
@@ -941,6 +992,7 @@
       "ab6_rid_change": test_ab6_rid_change();
       "ab7_bme_read_abort": test_ab7_bme_read_abort();
       "reset_first_cycle_tag": test_reset_first_cycle_tag();
+      "reset_early_link_up": test_reset_early_link_up();
       default: handled = 1'b0;
     endcase
   endtask
