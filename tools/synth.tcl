@@ -11,6 +11,7 @@ set path_count 10
 set resets {}
 set units {}
 set memory_limit 4096
+set stages ""
 
 set words $argv
 while {[llength $words] > 0} {
@@ -28,6 +29,7 @@ while {[llength $words] > 0} {
     -reset { lappend resets $value }
     -unit { lappend units $value }
     -memory_limit { set memory_limit $value }
+    -stages { set stages $value }
     default { error "synth.tcl: unknown option $option" }
   }
 }
@@ -114,7 +116,12 @@ link_design $top
 read_sdc $sdc_file
 
 # BUILD
-synthesize
+# The stages folder guides a later equivalence check of the netlist.
+if {$stages eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 
 # RESULTS
 # Slacks are taken against the period of the constraints, and every endpoint
