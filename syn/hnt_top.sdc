@@ -17,6 +17,9 @@ set_output_delay -clock clk -max [expr {0.30 * $clock_period}] $data_outputs
 set_output_delay -clock clk -min [expr {0.05 * $clock_period}] $data_outputs
 
 # RESET
-# rst_n only reaches the reset synchronizer, and the reset tree is not buffered
-# before placement, so its timing is left to the layout.
+# The reset tree is not buffered before placement, so rst_n is taken out of
+# timing until then. The layout puts it back once the tree is built and times
+# it with these delays.
+set_input_delay -clock clk -max [expr {0.30 * $clock_period}] [get_ports rst_n]
+set_input_delay -clock clk -min [expr {0.05 * $clock_period}] [get_ports rst_n]
 set_false_path -from [get_ports rst_n]

@@ -1,0 +1,40 @@
+# The make fragment of the layout sets DESIGN_NAME to one unit and
+# SYNTH_NETLIST_FILES to its synthesized netlist. Every unit is laid out from
+# this file and syn/hnt_top.sdc.
+LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_DIR := $(abspath $(LAYOUT_DIR)/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= hnt_cfg_ctl
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(PROJECT_DIR)/syn/hnt_top.sdc
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/pnr/$(DESIGN_NAME)/synth/$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export OPENROAD_EXE = $(PROJECT_DIR)/tools/router
+
+# MACROS
+MACROS = fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The macros have one Liberty view, which serves at both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# HOOKS
+# Reset timing joins the constraints once the reset net has been buffered.
+export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
+
+export NUM_CORES ?= 4
