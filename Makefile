@@ -10,13 +10,15 @@ TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gatesim.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
 -include model/model.mk
 -include dv/vectors/vectors.mk
 
-.PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr clean
+.PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
 
 all: ci
 
