@@ -6,17 +6,19 @@ BUILD ?= build
 TOP := hnt_top
 RTL_F := rtl/hnt_top.f
 RTL_MACRO_F := rtl/hnt_top_macros.f
-TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt)
+TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt dv/tests/review.txt)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gatesim.mk
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
 -include model/model.mk
 -include dv/vectors/vectors.mk
 
-.PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr clean
+.PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
 
 all: ci
 
