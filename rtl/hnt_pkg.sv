@@ -263,13 +263,14 @@ package hnt_pkg;
   // READ TAG REQUEST, TRANSMIT TO TAG TABLE
   typedef struct packed {
     addr_t              addr;
-    logic [DmaLenW-1:0] len;      // bytes, 1..4,096 for a TLP, up to 65,536 for a placeholder
+    logic [DmaLenW-1:0] len;           // bytes, 1..4,096 for a TLP, up to 65,536 for a placeholder
     logic [StreamW-1:0] stream;
     logic [DmaIdW-1:0]  id;
-    logic               first;    // first TLP of the DMA request
-    logic               last;     // last TLP of the DMA request
-    logic               aborted;  // placeholder with no TLP, delivers error beats
-    logic [2:0]         attr;     // attributes the read TLP carries
+    logic               first;         // first TLP of the DMA request
+    logic               last;          // last TLP of the DMA request
+    logic               aborted;       // placeholder with no TLP, delivers error beats
+    logic [2:0]         attr;          // attributes the read TLP carries
+    rid_t               requester_id;  // requester ID the read TLP carries
   } hnt_tag_req_t;
 
   // ERROR EVENTS

@@ -292,15 +292,16 @@ module hnt_tx_req_rd
   assign rb_load = ra_valid_q && !rb_valid_q && !drop;
 
   always_comb begin
-    tag_req         = '0;
-    tag_req.addr    = r_addr;
-    tag_req.len     = ra_chunk_q;
-    tag_req.stream  = r_stream_q;
-    tag_req.id      = r_id_q;
-    tag_req.first   = r_first_q;
-    tag_req.last    = ra_last_q;
-    tag_req.aborted = ra_abort_q;
-    tag_req.attr    = {1'b0, ro, ns};
+    tag_req              = '0;
+    tag_req.addr         = r_addr;
+    tag_req.len          = ra_chunk_q;
+    tag_req.stream       = r_stream_q;
+    tag_req.id           = r_id_q;
+    tag_req.first        = r_first_q;
+    tag_req.last         = ra_last_q;
+    tag_req.aborted      = ra_abort_q;
+    tag_req.attr         = {1'b0, ro, ns};
+    tag_req.requester_id = cfg_q.requester_id;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
