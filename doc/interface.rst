@@ -150,7 +150,9 @@ stay within the limit under the modular rule of the PCIe specification, section
 2.6.1 (Flow Control Rules): ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)``
 with ``n`` 8 for headers and 12 for data. A data credit is 4 DWs. An update
 that would make more than 127 header or 2,047 data credits outstanding is a
-Flow Control Protocol Error, and the update is ignored.
+Flow Control Protocol Error, and the update is ignored. An update for a type
+that InitFC advertised as infinite is ignored without an error, and the type
+stays infinite until the next InitFC.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -445,7 +447,7 @@ Read data
 ~~~~~~~~~
 
 The host's completions are checked against the outstanding read before any of
-their data is used: Requester ID, Tag, TC, attributes, Lower Address equal to
+their data is used: Requester ID (the one the read TLP carried), Tag, TC, attributes, Lower Address equal to
 the next expected address, Byte Count equal to the bytes still expected and
 Length within them. A completion other than the last of its read TLP must end
 on a 64-byte boundary of the host address (the RCB is 64 or 128). Completions of
@@ -556,7 +558,8 @@ holds back accepted write data delays the acknowledge by as long.
      - Transmit: the next write split, never inside a TLP. Completer: the next
        completion formed. Receive check of requests: the next TLP boundary.
        Receive check of completions: a lowered MPS applies only once no read
-       tag is outstanding, so completions legal when sent stay legal.
+       tag is outstanding or in quarantine, so completions legal when sent
+       stay legal and late completions of retired tags are dropped silently.
    * - ``mrrs``
      - The next read split.
    * - ``rcb_128``
@@ -565,6 +568,10 @@ holds back accepted write data delays the acknowledge by as long.
      - New tags follow the new setting at once, outstanding tags finish.
    * - ``ro_en``, ``ns_en``
      - TLPs formed after the change.
+   * - ``requester_id``
+     - TLPs formed after the change. A read keeps the ID its TLP was sent
+       with, and its completions are checked against that ID, so reads
+       outstanding across the change complete normally.
    * - ``bme`` cleared
      - No new DMA TLP is formed. The current DMA requests end at the next TLP
        boundary: an aborted write gets ``aborted`` on its done response, and
