@@ -273,7 +273,9 @@ Configuration control
 ``drain_mark_o``, waits for ``drain_done_i`` and acknowledges. A struct with
 ``flr`` set raises ``fn_reset_o``, waits for every ``fn_idle`` and
 acknowledges; ``fn_reset_o`` stays high until a struct with ``flr`` low is
-acknowledged. ``link_reset_o`` follows link down one cycle later (it is registered), and after ``rst_n`` it stays
-high until ``fc_link_up`` has been seen low and then high. ``hnt_cfg_ctl``
+acknowledged. ``link_reset_o`` follows link down one cycle later (it is
+registered). It is also high from ``rst_n`` until the first cycle after
+``fc_link_up`` is seen high, since a reset comes only with the link down.
+``hnt_cfg_ctl``
 trusts ``cfg_adopted``, ``fn_idle`` and ``drain_done`` only from the second
 cycle after the change they answer, and ``drain_done`` must be a level.

@@ -602,7 +602,10 @@ Resets
      - Keeps
    * - ``rst_n``
      - Everything, flow-control state included. Afterwards the block ignores
-       the DLL until ``fc_link_up`` has been seen low and then high.
+       the DLL until ``fc_link_up`` is high. The link counts as seen low at
+       every reset, because ``rst_n`` comes only with the link down, so
+       ``fc_link_up`` may rise in any cycle after ``rst_n`` rises, the first
+       one included.
      - nothing
    * - FLR (``cfg.flr``)
      - DMA requests, queued DMA and message TLPs not yet chosen for the link,
@@ -624,6 +627,11 @@ Rules:
   all-zero ``hnt_cfg_t`` (Bus Master Enable and Memory Space Enable clear,
   every BAR disabled).
 * While ``rst_n`` is asserted no port accepts or presents a transfer.
+* ``rst_n`` is released through a two-stage synchronizer. Counting the rising
+  edges of ``clk`` that sample ``rst_n`` high, the ports can first accept a
+  transfer at the fourth such edge, or at the edge after the first one that
+  samples ``fc_link_up`` high, whichever is later. This is the first cycle
+  after ``rst_n`` ends in the sense of the rule below.
 * FLR starts when ``cfg_ack`` answers a struct with ``flr`` set. From then on
   the function stays in reset until a struct with ``flr`` low is acknowledged.
   While the function is in reset (FLR or link down) the DMA, target and

@@ -40,7 +40,6 @@ module hnt_cfg_ctl
   hnt_cfg_t               cfg_next_q;
   logic                   flr_active_q;
   logic                   flr_active_d;
-  logic                   link_seen_down_q;
   logic                   link_reset_d;
   logic                   link_reset_q;
   logic                   fn_reset_q;
@@ -57,15 +56,9 @@ module hnt_cfg_ctl
   // LINK RESET
   // Both resets leave from flops because they fan out to every unit, so link
   // down takes effect, and ends, one cycle after fc_link_up changes.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_seen_down_q <= 1'b0;
-    end else if (!fc_link_up_i) begin
-      link_seen_down_q <= 1'b1;
-    end
-  end
-
-  assign link_reset_d = !fc_link_up_i || !link_seen_down_q;
+  // rst_n is legal only while the link is down, so the link has been seen
+  // low at every reset and the first link up after it ends link down.
+  assign link_reset_d = !fc_link_up_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -140,7 +140,8 @@ module tb_hnt_cfg_ctl;
     drained_since = -1;
     marked        = 1'b0;
     tx_stall      = 0;
-    seen_down     = 1'b0;
+    // a reset comes only with the link down, which counts as seen low
+    seen_down     = 1'b1;
     link_was_down = 1'b1;
     flr_in_force  = 1'b0;
     prev_req      = 1'b0;
@@ -415,15 +416,18 @@ module tb_hnt_cfg_ctl;
     max_latency    = 0;
     mid_reset_done = 1'b0;
     tags_pending   = 1'b0;
-    // the link starts up, and must be seen low before it counts
-    fc_link_up     = 1'b1;
+    // The link is down through the reset and comes up as the reset ends,
+    // which inside the block is a few cycles before its synchronized reset.
+    fc_link_up     = 1'b0;
     link_hold      = 30;
     first_drop     = 1'b1;
     cfg            = '0;
     rst_n          = 1'b0;
     model_reset();
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n         = 1'b1;
+    fc_link_up    = 1'b1;
+    link_was_down = 1'b0;
     // until the first acknowledge the units see an all-zero configuration
     if (cfg_next != '0) begin
       fail("configuration not all zero after reset");
@@ -447,12 +451,13 @@ module tb_hnt_cfg_ctl;
         rst_n = 1'b0;
         model_reset();
         repeat (2) @(negedge clk);
-        rst_n      = 1'b1;
+        rst_n         = 1'b1;
+        fc_link_up    = 1'b1;
+        link_was_down = 1'b0;
         if (cfg_next != '0) begin
           fail("configuration not all zero after a reset in mid-run");
         end
-        link_hold  = 5;
-        fc_link_up = 1'b0;
+        link_hold = pick(20, 200);
       end
     end
     repeat (5) @(negedge clk);
