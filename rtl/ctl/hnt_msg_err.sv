@@ -79,6 +79,24 @@ module hnt_msg_err
     return {hdr_dw23, dw1, dw0};
   endfunction
 
+  // Kind rotation and ready flag, with no arithmetic on the kind so every index is in range
+  function automatic err_kind_e next_kind(err_kind_e kind);
+    case (kind)
+      KindCor:      return KindNonFatal;
+      KindNonFatal: return KindFatal;
+      default:      return KindCor;
+    endcase
+  endfunction
+
+  function automatic logic kind_ready(logic [NumKinds-1:0] ready, err_kind_e kind);
+    case (kind)
+      KindCor:      return ready[KindCor];
+      KindNonFatal: return ready[KindNonFatal];
+      KindFatal:    return ready[KindFatal];
+      default:      return 1'b0;
+    endcase
+  endfunction
+
   // CONFIGURATION COPY
   err_cfg_t cfg_q;
   err_cfg_t cfg_new;
@@ -256,17 +274,20 @@ module hnt_msg_err
 
   // Error kinds take turns, starting after the kind sent last. A fixed
   // priority would starve ERR_COR while fatal and non-fatal errors keep coming.
+  err_kind_e first_kind;
+  err_kind_e second_kind;
+
   always_comb begin
-    pick_kind = KindCor;
-    for (int step = NumKinds; step > 0; step--) begin
-      logic [KindW:0] kind;
-      kind = {1'b0, last_kind_q} + (KindW + 1)'(step);
-      if (kind >= (KindW + 1)'(NumKinds)) begin
-        kind = kind - (KindW + 1)'(NumKinds);
-      end
-      if (err_ready[kind[KindW-1:0]]) begin
-        pick_kind = err_kind_e'(kind[KindW-1:0]);
-      end
+    first_kind  = next_kind(last_kind_q);
+    second_kind = next_kind(first_kind);
+    if (kind_ready(err_ready, first_kind)) begin
+      pick_kind = first_kind;
+    end else if (kind_ready(err_ready, second_kind)) begin
+      pick_kind = second_kind;
+    end else if (kind_ready(err_ready, last_kind_q)) begin
+      pick_kind = last_kind_q;
+    end else begin
+      pick_kind = KindCor;
     end
 
     case (pick_kind)
