@@ -190,6 +190,47 @@ free tag or log space. A read request records the number of
 write TLPs whose last byte was accepted so far, and its first TLP is queued
 only after that many write TLPs have been queued.
 
+Application messages are ordered against write data in the write engine, since
+the message itself travels through ``hnt_msg_err``. The two units share three
+signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``msg_accept``
+     - ``hnt_msg_err``
+     - An application message is taken on ``msg_tx`` in this cycle.
+   * - ``msg_wait``
+     - ``hnt_msg_err``
+     - That message sits in the output register, not yet in the Msg queue.
+   * - ``msg_release``
+     - ``hnt_tx_req``
+     - Every write TLP ahead of the message has its start beat in the P
+       queue. Registered, and held until the message leaves.
+
+At ``msg_accept`` the write engine records the count of data beats taken,
+this cycle's beat included, as the message's mark. A TLP whose last beat lies
+before the mark goes ahead of the message. ``msg_release`` rises once no
+started TLP still has its start beat short of the P queue and the next TLP to
+start ends at or past the mark, or no write is pending at all. While
+``msg_wait`` is high, a TLP that ends at or past the mark does not start, so it
+reaches the P queue at least two cycles after the message enters the Msg
+queue. The arbiter numbers a P start beat before a message entering in the
+same cycle, which is why the release may come in the cycle of the last start
+beat ahead. The Msg queue keeps the room the message was taken with, because
+only ``hnt_msg_err`` fills it. Error messages carry no mark and leave when
+the output register is free. With no write pending, an application message
+enters the Msg queue two cycles after it is taken.
+
+The start check of a write TLP (its last data beat taken) and the message
+block are registered. Both are one cycle old, so a TLP does not start in the
+cycle after stage B loads. Behind a TLP of two or more beats this costs
+nothing, and it keeps the 24-bit compares out of the path from the sequencer
+to the stage load enables and the page registers.
+
 When ``bme`` clears, the current requests end at the next TLP boundary. The
 rest of an aborted write's data is accepted and discarded. The rest of an
 aborted read is handed to ``hnt_tag_cpl`` as one placeholder request

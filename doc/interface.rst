@@ -399,6 +399,17 @@ request. A write TLP that still lacks data may follow the read. Reads are never
 ordered behind a write that has not completed its TLPs. Everything else between
 the two ports is free.
 
+Messages from ``msg_tx`` meet write data by the same cut. When a message is
+accepted, every write TLP whose last byte has already been accepted on the
+data port (in this cycle included) is queued before the message, and every
+other write TLP is queued after it. This holds for write TLPs still inside the
+block when the message is accepted. On the link the posted order rules below
+apply, so a later write TLP with Relaxed Ordering set may still pass the
+message. The message waits for the write TLPs ahead of it, so ``msg_tx_ready``
+stays low meanwhile, and a write TLP queued after it waits for the message.
+ERR_COR, ERR_NONFATAL and ERR_FATAL messages, which the block forms itself,
+have no order against DMA writes or application messages.
+
 Transmit order
 ~~~~~~~~~~~~~~
 
@@ -658,10 +669,8 @@ Received messages are handled as follows. Supported messages go to
 
 The block sends ERR_COR, ERR_NONFATAL and ERR_FATAL as the reporting enables
 direct (PCIe specification, section 6.2), and the application's messages from
-``msg_tx``. Both are posted and keep posted order with DMA writes: a message
-accepted on ``msg_tx`` leaves after every write TLP whose last byte was
-accepted before it, and before every write TLP whose first data beat is
-accepted after it.
+``msg_tx``. Both are posted. The order of application messages against DMA
+writes is given under Transmit requests.
 
 An Unsupported Request, an Unexpected Completion and a Completer Abort whose
 severity is non-fatal are handled as Advisory Non-Fatal when the block answers

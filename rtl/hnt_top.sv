@@ -291,6 +291,9 @@ module hnt_top
   logic         np_ready;
   hnt_tx_beat_t np_beat;
   hnt_tx_meta_t np_meta;
+  logic         msg_accept;
+  logic         msg_wait;
+  logic         msg_release;
 
   hnt_tx_req #(
       .dma_wr_req_t(dma_wr_req_t),
@@ -326,6 +329,9 @@ module hnt_top
       .np_ready_i         (np_ready),
       .np_beat_o          (np_beat),
       .np_meta_o          (np_meta),
+      .msg_accept_i       (msg_accept),
+      .msg_wait_i         (msg_wait),
+      .msg_release_o      (msg_release),
       .fn_idle_o          (fn_idle[UnitTxReq])
   );
 
@@ -395,6 +401,9 @@ module hnt_top
       .msg_ready_i      (msg_ready),
       .msg_beat_o       (msg_beat),
       .msg_meta_o       (msg_meta),
+      .msg_accept_o     (msg_accept),
+      .msg_wait_o       (msg_wait),
+      .msg_release_i    (msg_release),
       .fn_idle_o        (fn_idle[UnitMsgErr])
   );
 

@@ -38,6 +38,10 @@ module hnt_msg_err
     input  logic                           msg_ready_i,
     output hnt_tx_beat_t                   msg_beat_o,
     output hnt_tx_meta_t                   msg_meta_o,
+    // WRITE ORDERING
+    output logic                           msg_accept_o,
+    output logic                           msg_wait_o,
+    input  logic                           msg_release_i,
     output logic                           fn_idle_o
 );
 
@@ -216,14 +220,19 @@ module hnt_msg_err
   end
 
   // APPLICATION MESSAGES
-  // A message is taken only while the output register is empty and the Msg
-  // queue has room, so it enters that queue in the next cycle and is numbered
-  // before the first data beat of any later write can be accepted. A message
-  // held here any longer could be passed by such a write.
+  // A message is taken only while the output register is empty and the Msg queue has room,
+  // and it waits there until the request unit releases it, once every write TLP whose last
+  // beat was taken before it has reached the posted queue. Write TLPs with data taken later
+  // are held back in the request unit meanwhile. The room stays, because only this unit fills
+  // the Msg queue.
   logic app_take;
+  logic out_take;
+  logic out_is_err_q;
 
   assign msg_tx_ready_o = !out_valid_q && msg_ready_i && !fn_reset_i;
   assign app_take       = msg_tx_valid_i && msg_tx_ready_o;
+  assign msg_accept_o   = app_take;
+  assign msg_wait_o     = out_valid_q && !out_is_err_q;
 
   // ERROR MESSAGE FLAGS
   // A flag stays set until its message is taken, so events that arrive while
@@ -232,12 +241,10 @@ module hnt_msg_err
   logic      [NumKinds-1:0] in_flight;
   logic      [NumKinds-1:0] err_sent;
   logic      [NumKinds-1:0] err_ready;
-  logic                     out_is_err_q;
   err_kind_e                out_kind_q;
   logic                     out_has_data_q;
-  logic                     out_take;
 
-  assign out_take = out_valid_q && msg_ready_i;
+  assign out_take = msg_valid_o && msg_ready_i;
 
   always_comb begin
     for (int kind = 0; kind < NumKinds; kind++) begin
@@ -268,7 +275,7 @@ module hnt_msg_err
   logic      [           7:0] pick_code;
   logic      [HdrBytes*8-1:0] pick_hdr;
 
-  assign err_load = (|err_ready) && !fn_reset_i && (!out_valid_q || msg_ready_i) && !app_take
+  assign err_load = (|err_ready) && !fn_reset_i && (!out_valid_q || out_take) && !app_take
                     && !(msg_tx_valid_i && last_err_q);
   assign out_load = app_take || err_load;
 
@@ -353,7 +360,7 @@ module hnt_msg_err
     msg_meta_o.tlp_dw       = out_has_data_q ? (TlpDwW + 1)'(5) : (TlpDwW + 1)'(4);
   end
 
-  assign msg_valid_o    = out_valid_q;
+  assign msg_valid_o    = out_valid_q && (out_is_err_q || msg_release_i);
 
   // RECEIVED MESSAGES
   // Pass messages straight through, because the completer counts a message as
@@ -435,10 +442,13 @@ module hnt_msg_err
   assert property (@(posedge clk) disable iff (!rst_n) fn_idle_o |-> !msg_valid_o);
   // The Msg queue frees room only by sending, and empties on a function reset.
   queue_room_kept :
-  assume property (@(posedge clk) disable iff (!rst_n) app_take |=> msg_ready_i || fn_reset_i);
+  assume property (@(posedge clk) disable iff (!rst_n) msg_wait_o |-> msg_ready_i || fn_reset_i);
+  app_held_for_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_wait_o && !msg_release_i |-> !msg_valid_o);
   app_handed_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-    app_take |=> (msg_valid_o && msg_ready_i && !out_is_err_q) || fn_reset_i);
+    msg_wait_o && msg_release_i && !fn_reset_i |-> msg_valid_o && msg_ready_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

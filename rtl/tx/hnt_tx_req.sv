@@ -43,6 +43,10 @@ module hnt_tx_req
     input  logic             np_ready_i,
     output hnt_tx_beat_t     np_beat_o,
     output hnt_tx_meta_t     np_meta_o,
+    // MESSAGE ORDERING
+    input  logic             msg_accept_i,
+    input  logic             msg_wait_i,
+    output logic             msg_release_o,
     output logic             fn_idle_o
 );
 
@@ -82,6 +86,9 @@ module hnt_tx_req
       .front_none_o (front_none),
       .front_known_o(front_known),
       .front_end_o  (front_end),
+      .msg_accept_i (msg_accept_i),
+      .msg_wait_i   (msg_wait_i),
+      .msg_release_o(msg_release_o),
       .idle_o       (wr_idle)
   );
 
@@ -171,7 +178,8 @@ module hnt_tx_req
   quiet_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
     fn_reset_i |-> !dma_wr_req_ready_o && !dma_wr_data_ready_o && !dma_rd_req_ready_o &&
-                   !dma_wr_done_valid_o && !p_valid_o && !np_valid_o && !tag_req_valid_o);
+                   !dma_wr_done_valid_o && !p_valid_o && !np_valid_o && !tag_req_valid_o &&
+                   !msg_release_o);
 `endif
 
 endmodule

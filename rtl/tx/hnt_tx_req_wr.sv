@@ -38,6 +38,10 @@ module hnt_tx_req_wr
     output logic                            front_none_o,
     output logic                            front_known_o,
     output logic             [BeatCntW-1:0] front_end_o,
+    // MESSAGE ORDERING
+    input  logic                            msg_accept_i,
+    input  logic                            msg_wait_i,
+    output logic                            msg_release_o,
     output logic                            idle_o
 );
 
@@ -48,6 +52,7 @@ module hnt_tx_req_wr
   localparam int unsigned Hdr4Bytes = 16;
   localparam int unsigned PageLoW = PageW / 2;
   localparam int unsigned PageHiW = PageW - PageLoW;
+  localparam int unsigned SopPendW = 3;  // TLPs started and not yet at the queue, up to four
 
   typedef struct packed {
     size_e mps;
@@ -314,6 +319,7 @@ module hnt_tx_req_wr
   logic [  DmaIdW-1:0] a_id_q;
   logic                a_ro_q;
   logic                a_ns_q;
+  logic [   DmaLenW:0] a_pos_end_q;  // request bytes up to the end of this TLP
   logic                b_load;
   logic                b_free;
 
@@ -344,6 +350,7 @@ module hnt_tx_req_wr
       a_id_q    <= s_id_q;
       a_ro_q    <= s_ro_q && cfg_q.ro_en;
       a_ns_q    <= s_ns_q && cfg_q.ns_en;
+      a_pos_end_q <= (DmaLenW + 1)'(s_pos_q) + (DmaLenW + 1)'(chunk);
     end
   end
 
@@ -518,9 +525,31 @@ module hnt_tx_req_wr
   // A TLP starts only once its last data beat has been taken. The arbiter orders a read behind
   // every posted TLP whose first beat it holds, so a TLP handed over while it still lacked data
   // could hold a later read that its own data waits on.
+  // The check is registered, so its compare stays out of the path from the sequencer to the
+  // stage loads. A TLP entering stage B is checked from stage A, where it is whole once the
+  // beats taken for its request cover its end: 64 * (data_count - base) >= end position.
+  logic                whole_q;
+  logic                msg_hold;
+  logic [BeatCntW-1:0] a_data_ahead;
+  logic [BeatCntW+5:0] a_data_bytes;
+  logic                a_whole;
+
   assign data_behind = data_count_q - b_end_q - 1'b1;
-  assign data_whole  = !data_behind[BeatCntW-1];
-  assign tlp_ready   = room && data_whole && (!b_advance_first_q || in_valid);
+  assign data_whole = !data_behind[BeatCntW-1];
+  assign a_data_ahead = data_count_q - a_base_q;
+  assign a_data_bytes = {a_data_ahead, 6'b000000};
+  assign a_whole = !a_data_ahead[BeatCntW-1] && (a_data_bytes >= (BeatCntW + 6)'(a_pos_end_q));
+  assign tlp_ready = room && whole_q && !msg_hold && (!b_advance_first_q || in_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whole_q <= 1'b0;
+    end else if (clear_i) begin
+      whole_q <= 1'b0;
+    end else begin
+      whole_q <= b_load ? a_whole : data_whole;
+    end
+  end
 
   assign discarding  = (discard_left_q != '0);
   assign at_boundary = !seq_busy_q && !discarding && b_valid_q && !track_full;
@@ -691,6 +720,63 @@ module hnt_tx_req_wr
     end
   end
 
+  // MESSAGE ORDER
+  // An application message is queued after every write TLP whose last beat was taken before it
+  // or in the same cycle, and before every other write TLP. Its mark is the count of beats taken
+  // by then. Release comes once no started TLP still has its start beat short of the queue and
+  // the next TLP to start ends at or past the mark. A TLP ending at or past the mark does not
+  // start while the message waits, so the message is numbered first.
+  logic                sop_fire;
+  logic [SopPendW-1:0] sop_pend_q;
+  logic [BeatCntW-1:0] msg_mark_q;
+  logic                msg_mark_new_q;
+  logic                msg_block_q;
+  logic                msg_release_q;
+  logic [BeatCntW-1:0] mark_dist;
+  logic                front_later;
+  logic [BeatCntW-1:0] a_mark_ahead;
+  logic [BeatCntW+5:0] a_mark_bytes;
+  logic                a_before_mark;
+
+  assign sop_fire = p_valid_o && p_ready_i && p_beat_o.sop;
+  assign mark_dist = b_end_q - msg_mark_q;
+  assign front_later = b_valid_q ? !mark_dist[BeatCntW-1]
+                                 : (!a_valid_q && !s_valid_q && !req_out_valid);
+
+  // The registered block is taken from stage A for a TLP entering stage B, as for whole_q.
+  // It is one cycle old, so it also holds in the cycle after a new mark.
+  assign a_mark_ahead = msg_mark_q - a_base_q;
+  assign a_mark_bytes = {a_mark_ahead, 6'b000000};
+  assign a_before_mark = !a_mark_ahead[BeatCntW-1] && (a_mark_bytes >= (BeatCntW + 6)'(a_pos_end_q));
+  assign msg_hold = msg_wait_i && (msg_block_q || msg_mark_new_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sop_pend_q     <= '0;
+      msg_mark_new_q <= 1'b0;
+      msg_block_q    <= 1'b0;
+      msg_release_q  <= 1'b0;
+    end else if (clear_i) begin
+      sop_pend_q     <= '0;
+      msg_mark_new_q <= 1'b0;
+      msg_block_q    <= 1'b0;
+      msg_release_q  <= 1'b0;
+    end else begin
+      sop_pend_q     <= sop_pend_q + SopPendW'(start_tlp) - SopPendW'(sop_fire);
+      msg_mark_new_q <= msg_accept_i;
+      msg_block_q    <= b_load ? !a_before_mark : !mark_dist[BeatCntW-1];
+      msg_release_q  <= msg_wait_i && (msg_release_q || ((sop_pend_q == '0) && front_later));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msg_accept_i) begin
+      msg_mark_q <= data_count_q + BeatCntW'(data_fire);
+    end
+  end
+
+  assign msg_release_o = msg_release_q && !clear_i;
+
   // SAFE POINT AND IDLE
   // An abort waiting in stage A or B for earlier data to be discarded has its outcome fixed
   // and reads no configuration, so the copy may change under it. Otherwise setting bme again
@@ -742,6 +828,14 @@ module hnt_tx_req_wr
   tlp_fits_intake :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     at_boundary && !b_abort_q |-> head_dist[BeatCntW-1] || head_dist < BeatCntW'(InDepth));
+  sop_pend_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    sop_pend_q <= SopPendW'(4) && (sop_pend_q != '0 || !sop_fire));
+  held_tlp_past_mark :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    start_tlp && msg_wait_i |-> mark_dist[BeatCntW-1]);
+  whole_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i) start_tlp |-> data_whole);
   sop_after_last_data :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     p_valid_o && p_ready_i && p_beat_o.sop |->

@@ -10,6 +10,10 @@ module tb_hnt_msg_err;
   localparam int unsigned AdoptLimit = 300;
   localparam int unsigned LatencyLimit = 300;
   localparam int unsigned ArbDepth = 4;  // Msg queue of the arbiter
+  // Cycles from a message taken to its release: the first cycle, a 16-byte write in the realigner,
+  // and a 4 KB write at MPS 256 with two TLPs in the intake and the posted queue stalling
+  localparam int unsigned NumReleaseCases = 3;
+  localparam int unsigned ReleaseCases[NumReleaseCases] = '{1, 6, 160};
 
   // DUT
   logic                           clk;
@@ -38,6 +42,9 @@ module tb_hnt_msg_err;
   logic                           msg_ready;
   hnt_tx_beat_t                   msg_beat;
   hnt_tx_meta_t                   msg_meta;
+  logic                           msg_accept;
+  logic                           msg_wait;
+  logic                           msg_release;
   logic                           fn_idle;
 
   hnt_msg_err dut (
@@ -67,6 +74,9 @@ module tb_hnt_msg_err;
       .msg_ready_i      (msg_ready),
       .msg_beat_o       (msg_beat),
       .msg_meta_o       (msg_meta),
+      .msg_accept_o     (msg_accept),
+      .msg_wait_o       (msg_wait),
+      .msg_release_i    (msg_release),
       .fn_idle_o        (fn_idle)
   );
 
@@ -76,49 +86,59 @@ module tb_hnt_msg_err;
   end
 
   // MODEL STATE
-  hnt_cfg_t                       cfg_force;  // configuration in force
-  rid_t                           old_rid;
-  logic                           rid_settled;
-  logic         [NumErrTypes-1:0] exp_event;
-  logic         [NumErrTypes-1:0] exp_advisory;
-  logic                           exp_log_valid;
-  logic         [          127:0] exp_log;
-  err_e                           exp_log_type;
-  int unsigned                    causes                               [NumKinds];
-  hnt_msg_t                       app_queue                            [       $];
-  hnt_msg_t                       rx_queue                             [       $];
-  logic                           prev_reset;
-  int unsigned                    reset_len;
-  int unsigned                    cycle;
-  int unsigned                    errors;
-  int unsigned                    change_wait;
-  logic                           draining;
-  logic                           tx_taken;
-  int unsigned                    out_stall;
-  logic                           directed;
-  logic                           hold_ready;
-  int unsigned                    arb_count;
-  logic                           app_sent;
-  int unsigned                    directed_reset;
-  logic                           inject_pending;
-  hnt_err_evt_t                   inject_evt;
-  int unsigned                    cause_since                          [NumKinds];
-  logic                           rx_taken;
-  real                            err_rate;
+  hnt_cfg_t cfg_force;  // configuration in force
+  rid_t old_rid;
+  logic rid_settled;
+  logic [NumErrTypes-1:0] exp_event;
+  logic [NumErrTypes-1:0] exp_advisory;
+  logic exp_log_valid;
+  logic [127:0] exp_log;
+  err_e exp_log_type;
+  int unsigned causes[NumKinds];
+  hnt_msg_t app_queue[$];
+  hnt_msg_t rx_queue[$];
+  logic prev_reset;
+  int unsigned reset_len;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned change_wait;
+  logic draining;
+  logic tx_taken;
+  int unsigned out_stall;
+  logic directed;
+  logic hold_ready;
+  int unsigned arb_count;
+  logic app_sent;
+  int unsigned directed_reset;
+  logic inject_pending;
+  hnt_err_evt_t inject_evt;
+  int unsigned cause_since[NumKinds];
+  logic rx_taken;
+  real err_rate;
+  // The request unit releases an application message once the write TLPs ahead of it are
+  // queued. The model gives the release after a random delay, or a directed one, and keeps it
+  // until the message is queued.
+  logic app_waiting;
+  logic offer_now;  // offer a directed message in the next cycle
+  int unsigned release_delay;
+  int unsigned release_max;
+  int directed_delay;  // -1 when not directed
+  int unsigned app_taken_cycle;
+  int unsigned held_cycles;  // cycles the last message waited for release
 
   // coverage
-  int unsigned                    sent_kind                            [NumKinds];
-  int unsigned                    merged;
-  int unsigned                    sent_app_data;
-  int unsigned                    sent_app_plain;
-  int unsigned                    advisories;
-  int unsigned                    log_captures;
-  int unsigned                    advisory_logs;
-  int unsigned                    resets;
-  int unsigned                    cfg_changes;
-  int unsigned                    rx_passed;
-  int unsigned                    masked_events;
-  int unsigned                    ur_cor_blocked;
+  int unsigned sent_kind[NumKinds];
+  int unsigned merged;
+  int unsigned sent_app_data;
+  int unsigned sent_app_plain;
+  int unsigned advisories;
+  int unsigned log_captures;
+  int unsigned advisory_logs;
+  int unsigned resets;
+  int unsigned cfg_changes;
+  int unsigned rx_passed;
+  int unsigned masked_events;
+  int unsigned ur_cor_blocked;
 
   task automatic fail(string what);
     errors++;
@@ -239,6 +259,9 @@ module tb_hnt_msg_err;
     hold_ready      = 1'b0;
     arb_count       = 0;
     rx_taken        = 1'b0;
+    app_waiting     = 1'b0;
+    release_delay   = 0;
+    msg_release     = 1'b0;
   endtask
 
   // ONE CYCLE
@@ -331,9 +354,10 @@ module tb_hnt_msg_err;
     if (rx_taken) begin
       rx_msg_valid = 1'b0;
     end
-    if (!msg_tx_valid && !draining && !directed && $urandom_range(3) == 0) begin
+    if (!msg_tx_valid && ((!draining && !directed && $urandom_range(3) == 0) || offer_now)) begin
       msg_tx_valid = 1'b1;
       msg_tx       = random_msg();
+      offer_now    = 1'b0;
     end
     if (!rx_msg_valid && !draining && $urandom_range(3) == 0) begin
       rx_msg_valid = 1'b1;
@@ -357,6 +381,10 @@ module tb_hnt_msg_err;
     end
     msg_ready    = !fn_reset && !(directed && hold_ready) && (arb_count < ArbDepth);
     msg_rx_ready = draining || ($urandom_range(3) != 0);
+    if (release_delay != 0) begin
+      release_delay--;
+    end
+    msg_release = app_waiting && (release_delay == 0) && !fn_reset;
 
     #1;
 
@@ -421,15 +449,31 @@ module tb_hnt_msg_err;
       end
     end
 
-    // A message taken on msg_tx is numbered by the arbiter in the next cycle,
-    // ahead of any write whose data comes later.
-    if (tx_taken && !fn_reset && !app_sent) begin
-      fail("application message not handed to the arbiter in the cycle after it was taken");
+    // A taken message waits for its release and is handed to the arbiter in the first cycle
+    // of it. The arbiter's Msg queue keeps its room meanwhile.
+    if (msg_accept !== (msg_tx_valid && msg_tx_ready)) begin
+      fail("accept flag differs from the msg_tx handshake");
+    end
+    if (!fn_reset && !prev_reset && msg_wait !== app_waiting) begin
+      fail($sformatf("wait flag %b, expected %b", msg_wait, app_waiting));
+    end
+    if (app_sent && !msg_release) begin
+      fail("application message handed to the arbiter before its release");
+    end
+    if (app_waiting && msg_release && !fn_reset && !app_sent) begin
+      fail("application message not handed to the arbiter in the cycle of its release");
+    end
+    if (app_sent) begin
+      app_waiting = 1'b0;
+      held_cycles = cycle - app_taken_cycle;
     end
 
     tx_taken = msg_tx_valid && msg_tx_ready;
     if (tx_taken) begin
       app_queue.push_back(msg_tx);
+      app_waiting     = 1'b1;
+      app_taken_cycle = cycle;
+      release_delay   = (directed_delay >= 0) ? directed_delay : $urandom_range(release_max);
     end
 
     // received messages
@@ -458,6 +502,7 @@ module tb_hnt_msg_err;
     if (fn_reset) begin
       app_queue.delete();
       rx_queue.delete();
+      app_waiting = 1'b0;
     end
 
     // ERROR MODEL
@@ -545,6 +590,10 @@ module tb_hnt_msg_err;
     end
     errors         = 0;
     cycle          = 0;
+    directed_delay = -1;
+    offer_now      = 1'b0;
+    release_max    = 12;
+    held_cycles    = 0;
     draining       = 1'b0;
     directed       = 1'b0;
     err_rate       = 0.05;
@@ -612,7 +661,50 @@ module tb_hnt_msg_err;
         end
       end
     end
-    directed = 1'b0;
+    // directed: a message taken in the cycle after the last beat of a 16-byte write and of a
+    // 4 KB write waits while that write's TLPs are still in the realigner or the intake. The
+    // release delays are those the request unit gives in its own testbench.
+    foreach (ReleaseCases[i]) begin
+      int unsigned n;
+      directed_delay = ReleaseCases[i];
+      offer_now      = 1'b1;
+      n              = 0;
+      while (!tx_taken) begin
+        @(negedge clk);
+        step();
+        if (++n > 50) begin
+          $fatal(1, "directed message not taken");
+        end
+      end
+      // an error while the message waits must not overtake it
+      inject_evt             = random_evt();
+      inject_evt.etype       = ErrPoisoned;
+      inject_evt.advisory_ok = 1'b0;
+      inject_pending         = 1'b1;
+      while (app_waiting) begin
+        @(negedge clk);
+        step();
+        if (!app_waiting && msg_valid && msg_ready && app_queue.size() != 0) begin
+          fail("a second message left with the directed one");
+        end
+        if (++n > ReleaseCases[i] + 50) begin
+          $fatal(1, "directed message not queued");
+        end
+      end
+      if (held_cycles != ReleaseCases[i]) begin
+        fail($sformatf(
+             "directed message queued %0d cycles after it was taken, release after %0d",
+             held_cycles,
+             ReleaseCases[i]
+             ));
+      end
+      repeat (20) begin
+        @(negedge clk);
+        step();
+      end
+    end
+    directed_delay = -1;
+    directed       = 1'b0;
 
     while (cycle < total) begin
       @(negedge clk);

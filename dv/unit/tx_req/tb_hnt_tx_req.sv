@@ -37,6 +37,9 @@ module tb_hnt_tx_req;
   logic             np_ready;
   hnt_tx_beat_t     np_beat;
   hnt_tx_meta_t     np_meta;
+  logic             msg_accept;
+  logic             msg_wait;
+  logic             msg_release;
   logic             fn_idle;
 
   hnt_tx_req dut (
@@ -70,6 +73,9 @@ module tb_hnt_tx_req;
       .np_ready_i         (np_ready),
       .np_beat_o          (np_beat),
       .np_meta_o          (np_meta),
+      .msg_accept_i       (msg_accept),
+      .msg_wait_i         (msg_wait),
+      .msg_release_o      (msg_release),
       .fn_idle_o          (fn_idle)
   );
 
@@ -230,6 +236,22 @@ module tb_hnt_tx_req;
   int unsigned p_beats_in_tlp;
   int unsigned w_taken;  // model: write TLPs whose last byte was taken
   int unsigned p_eops;  // write TLPs handed over
+  int unsigned p_sops;  // write TLPs whose start beat was handed over
+
+  // Message port, as the message unit drives it. A message is accepted with a one-cycle
+  // pulse, waits, and is queued in a cycle with release high and the Msg queue taking it.
+  bit msg_random;  // offer messages at random
+  int unsigned msg_pm;
+  int unsigned msg_take_pm;
+  bit msg_take;  // the Msg queue takes a released message in this cycle
+  bit msg_offer;  // accept a message in the next cycle
+  wr_c msg_after;  // accept a message in the cycle after this write's last beat
+  int unsigned msg_w_mark;  // write TLPs whose last byte was taken before the message
+  bit msg_queued;  // queued at the last rising edge
+  bit msg_expect_wait;  // a directed message must find its write TLP not yet queued
+  int unsigned n_msgs;
+  int unsigned n_msgs_waited;  // messages accepted with an earlier write TLP not yet queued
+  int unsigned n_msgs_passed;  // messages queued ahead of a write TLP that was already whole
   int unsigned n_wr_tlps;
   int unsigned n_rd_tlps;
   int unsigned n_wr_done;
@@ -601,7 +623,13 @@ module tb_hnt_tx_req;
           if (w.pieces[i].last_beat == w.beats_sent) w_taken++;
         end
         w.beats_sent++;
-        if (w.beats_sent == w.beats) void'(wr_data_q.pop_front());
+        if (w.beats_sent == w.beats) begin
+          if (w == msg_after) begin
+            msg_offer = 1'b1;
+            msg_after = null;
+          end
+          void'(wr_data_q.pop_front());
+        end
       end
       if (wr_req_valid && wr_req_ready) begin
         wr_c w;
@@ -630,6 +658,7 @@ module tb_hnt_tx_req;
         if (p_beat.sop) begin
           p_sop_meta = p_meta;
           check_wr_sop();
+          p_sops++;
         end
         for (int i = 0; i < 64; i++) p_bytes.push_back(p_beat.data[8*i+:8]);
         stream_beats++;
@@ -648,6 +677,31 @@ module tb_hnt_tx_req;
         end
       end
       if (wr_done_valid && !wr_done.aborted) check_done(wr_done);
+      // A write start beat in the cycle the message is queued is numbered before it.
+      msg_queued = 1'b0;
+      if (msg_accept) begin
+        msg_w_mark = w_taken;
+        if (p_sops < w_taken) n_msgs_waited++;
+        else if (msg_expect_wait) fail("directed message: its write TLP was queued already");
+        msg_expect_wait = 1'b0;
+      end
+      if (msg_wait && msg_release && msg_take) begin
+        msg_queued = 1'b1;
+        n_msgs++;
+        if (p_sops < msg_w_mark)
+          fail($sformatf(
+               "message queued after %0d write TLPs, %0d had their last byte taken before it",
+               p_sops,
+               msg_w_mark
+               ));
+        if (p_sops > msg_w_mark)
+          fail($sformatf(
+               "message queued after %0d write TLPs, only %0d had their last byte taken before it",
+               p_sops,
+               msg_w_mark
+               ));
+        if (w_taken > msg_w_mark && p_sops == msg_w_mark) n_msgs_passed++;
+      end
       if (tag_req_valid && tag_req_ready) check_tag_req(tag_req, tag_gnt);
       if (np_valid && np_ready) check_np(np_beat, np_meta);
       // A waiting tag request may only be withdrawn while a change is pending
@@ -682,7 +736,18 @@ module tb_hnt_tx_req;
       wr_req_valid  <= 1'b0;
       wr_data_valid <= 1'b0;
       rd_req_valid  <= 1'b0;
+      msg_accept    <= 1'b0;
+      msg_wait      <= 1'b0;
+      msg_offer = 1'b0;
     end else begin
+      if (msg_queued) msg_wait <= 1'b0;
+      if (msg_accept) msg_wait <= 1'b1;
+      msg_accept <= 1'b0;
+      if (!msg_wait && !msg_accept && (msg_offer || (msg_random && ($urandom % 1000) < msg_pm)))
+      begin
+        msg_accept <= 1'b1;
+        msg_offer = 1'b0;
+      end
       if (!wr_req_valid || wr_req_ready_q) begin
         wr_req_valid <= 1'b0;
         if (wr_todo.size() > 0 && ($urandom % 1000) < req_pm) begin
@@ -725,6 +790,7 @@ module tb_hnt_tx_req;
     p_ready       <= ($urandom % 1000) < p_ready_pm;
     np_ready      <= ($urandom % 1000) < np_ready_pm;
     tag_req_ready <= ($urandom % 1000) < tag_ready_pm;
+    msg_take      <= ($urandom % 1000) < msg_take_pm;
   end
 
   // STIMULUS
@@ -1059,6 +1125,60 @@ module tb_hnt_tx_req;
     allow_abort = 1'b0;
   endtask
 
+  // A message accepted in the cycle after the last data beat of a write must wait for that
+  // write's TLPs, which are still in the realigner or the intake, and must stay ahead of a
+  // write whose data comes later.
+  task automatic msg_after_write(int unsigned len, int unsigned p_pm);
+    wr_c         w;
+    wr_c         later;
+    int unsigned n;
+    int unsigned queued;
+    p_ready_pm = p_pm;
+    data_pm = 1000;
+    req_pm = 1000;
+    queued = n_msgs;
+    w = new_write(64'h0000_0000_5000_0000 + longint'($urandom % 64), len);
+    later = new_write(64'h0000_0000_6000_0000 + longint'($urandom % 64), 64 + $urandom % 200);
+    msg_after = w;
+    msg_expect_wait = 1'b1;
+    wr_todo.push_back(w);
+    wr_todo.push_back(later);
+    n = 0;
+    while (n_msgs == queued) begin
+      @(posedge clk);
+      if (++n > 20000) $fatal(1, "message after a write of %0d bytes never queued", len);
+    end
+    wait_quiet(50000);
+    $display(
+        "tx_req msg: write of %0d bytes, message queued %0d cycles after the write was offered",
+        len, n);
+  endtask
+
+  task automatic msg_case(int unsigned nreq);
+    set_cfg(Size256, Size512, 1'b0, 1'b0, 16'h0c01, 1'b1);
+    msg_take_pm = 1000;
+    repeat (4) msg_after_write(16, 1000);
+    repeat (4) msg_after_write(4096, 1000);
+    repeat (4) msg_after_write(4096, 250);
+    for (int unsigned i = 0; i < 8; i++) msg_after_write(1 + $urandom % 4096, 200 + $urandom % 801);
+    // messages at random under random traffic, with the Msg queue taking them late
+    msg_random  = 1'b1;
+    msg_pm      = 20;
+    msg_take_pm = 400;
+    p_ready_pm  = 700;
+    data_pm     = 850;
+    req_pm      = 500;
+    random_phase(nreq);
+    wait_quiet(300000);
+    msg_random = 1'b0;
+    repeat (20) @(posedge clk);
+    if (msg_wait) fail("message still waiting with no write left");
+    $display("tx_req msg: %0d messages, %0d waited for write TLPs, %0d ahead of a whole write TLP",
+             n_msgs, n_msgs_waited, n_msgs_passed);
+    if (n_msgs_waited < 12) fail("too few messages waited for a write TLP");
+    if (n_msgs_passed == 0) fail("no message was queued ahead of a later write that was whole");
+  endtask
+
   // Random traffic with changes under way
   task automatic cfg_traffic(int unsigned n, int unsigned changes);
     relaxed     = 1'b1;
@@ -1092,6 +1212,7 @@ module tb_hnt_tx_req;
     p_bytes.delete();
     w_taken = 0;
     p_eops  = 0;
+    p_sops  = 0;
     @(negedge clk);
     fn_reset = 1'b0;
     random_phase(30);
@@ -1107,6 +1228,20 @@ module tb_hnt_tx_req;
     allow_abort           = 1'b0;
     w_taken               = 0;
     p_eops                = 0;
+    p_sops                = 0;
+    msg_random            = 1'b0;
+    msg_pm                = 0;
+    msg_take_pm           = 1000;
+    msg_take              = 1'b1;
+    msg_offer             = 1'b0;
+    msg_after             = null;
+    msg_queued            = 1'b0;
+    msg_expect_wait       = 1'b0;
+    msg_accept            = 1'b0;
+    msg_wait              = 1'b0;
+    n_msgs                = 0;
+    n_msgs_waited         = 0;
+    n_msgs_passed         = 0;
     tag_gnt               = '0;
     p_ready_pm            = 800;
     np_ready_pm           = 700;
@@ -1157,6 +1292,7 @@ module tb_hnt_tx_req;
         wait_quiet(300000);
       end
       "reset": reset_case();
+      "msg": msg_case(nreq);
       "partial": begin
         partial_case(nreq / 10);
         random_phase(nreq / 2);
