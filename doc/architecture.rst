@@ -237,6 +237,10 @@ aborted read is handed to ``hnt_tag_cpl`` as one placeholder request
 (``aborted`` set), which takes a tag but sends no TLP, and whose beats are
 delivered with ``err`` set. A placeholder withdrawn for a later change is
 formed again as a placeholder, even when that change sets ``bme`` again.
+Both engines count the requests accepted while their copy of ``bme`` is low
+(the fill level of the request queue while it is low, less one per request
+that reaches the split) and abort those too when ``bme`` is set again before
+they reach the split.
 A write TLP is handed to the arbiter only once its last byte has been
 accepted, because the arbiter orders a read behind every posted TLP whose first
 beat it holds. The data intake holds eight beats (a 512-byte TLP) for this.

@@ -86,10 +86,7 @@ module hnt_tx_req_rd
 
   // REQUEST QUEUE
   // A write data beat taken in the same cycle counts as taken before the read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fill level is not needed, the ready says enough.
   logic      [$clog2(ReqDepth+1)-1:0] req_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   rd_entry_t                          req_in;
   rd_entry_t                          req_head;
   logic                               req_in_ready;
@@ -136,6 +133,7 @@ module hnt_tx_req_rd
   logic                        r_ns_q;
   logic                        r_abort_q;  // rest of the read is a placeholder
   logic                        tag_fire;
+  logic                        req_fire;
   logic                        drop;
   logic                        front_clear;
   logic         [BeatCntW-1:0] front_dist;
@@ -162,6 +160,7 @@ module hnt_tx_req_rd
   logic         [      OffW:0] off_sum;
 
   assign req_pop = !r_valid_q && req_out_valid;
+  assign req_fire = req_valid_i && req_ready_o;
   assign tag_fire = tag_req_valid_o && tag_req_ready_i;
   // A tag request still waiting for its grant is withdrawn for a pending
   // change, so the adoption never waits for a free tag or log space. A grant
@@ -184,6 +183,25 @@ module hnt_tx_req_rd
     r_page_lo_inc_q[PageLoW-1:0]
   };
 
+  // BUS MASTER ENABLE KILL
+  // Every read accepted before or while bme was low is aborted, also when it reaches the split
+  // only after bme is set again. While bme is low the count of reads to kill follows the
+  // queue's fill level, and each pop takes one.
+  logic [$clog2(ReqDepth+1)-1:0] kill_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_left_q <= '0;
+    end else if (clear_i) begin
+      kill_left_q <= '0;
+    end else if (!cfg_q.bme) begin
+      kill_left_q <= req_count + ($clog2(ReqDepth + 1))'(req_fire) -
+          ($clog2(ReqDepth + 1))'(req_pop);
+    end else if (req_pop && kill_left_q != '0) begin
+      kill_left_q <= kill_left_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q   <= 1'b0;
@@ -197,14 +215,14 @@ module hnt_tx_req_rd
       if (req_pop) begin
         r_valid_q   <= 1'b1;
         r_ordered_q <= 1'b0;
-        r_abort_q   <= 1'b0;
+        r_abort_q   <= !cfg_q.bme || (kill_left_q != '0);
       end else if (tag_fire && rb_last_q) begin
         r_valid_q <= 1'b0;
       end
       if (r_valid_q && front_clear) begin
         r_ordered_q <= 1'b1;
       end
-      if (ra_load && ra_abort) begin
+      if ((ra_load && ra_abort) || (r_valid_q && !cfg_q.bme)) begin
         r_abort_q <= 1'b1;
       end
     end

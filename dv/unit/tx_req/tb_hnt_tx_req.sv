@@ -1179,6 +1179,45 @@ module tb_hnt_tx_req;
     if (n_msgs_passed == 0) fail("no message was queued ahead of a later write that was whole");
   endtask
 
+  // A read accepted while bme is low waits in the request queue behind a placeholder whose tag
+  // is not given, and bme is set again before it reaches the split. It must still be aborted.
+  task automatic bme_read_case();
+    rd_c         first;
+    rd_c         second;
+    int unsigned n;
+    int unsigned placeholders;
+    int unsigned tlps;
+    allow_abort  = 1'b1;
+    check_order  = 1'b0;
+    np_ready_pm  = 1000;
+    tag_ready_pm = 0;
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0);
+    placeholders = n_placeholders;
+    tlps         = n_rd_tlps;
+    first        = new_read(64'h0000_0000_7000_0010, 3000);
+    second       = new_read(64'h0000_0000_7100_0000, 600);
+    rd_todo.push_back(first);
+    rd_todo.push_back(second);
+    n = 0;
+    while (rd_todo.size() != 0 || !tag_req_valid) begin
+      @(posedge clk);
+      if (++n > 200) $fatal(1, "bme read case: reads not accepted");
+    end
+    repeat (5) @(posedge clk);
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    repeat (5) @(posedge clk);
+    tag_ready_pm = 1000;
+    wait_quiet(20000);
+    if (n_placeholders != placeholders + 2)
+      fail($sformatf(
+           "bme read case: %0d placeholders, want 2 (reads accepted while bme was low)",
+           n_placeholders - placeholders
+           ));
+    if (n_rd_tlps != tlps) fail("bme read case: a read accepted while bme was low was sent");
+    allow_abort = 1'b0;
+    check_order = 1'b1;
+  endtask
+
   // Random traffic with changes under way
   task automatic cfg_traffic(int unsigned n, int unsigned changes);
     relaxed     = 1'b1;
@@ -1287,6 +1326,7 @@ module tb_hnt_tx_req;
       "bme": begin
         random_phase(nreq / 2);
         wait_quiet(300000);
+        bme_read_case();
         bme_case(12);
         random_phase(nreq / 2);
         wait_quiet(300000);
