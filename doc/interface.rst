@@ -150,7 +150,9 @@ stay within the limit under the modular rule of the PCIe specification, section
 2.6.1 (Flow Control Rules): ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)``
 with ``n`` 8 for headers and 12 for data. A data credit is 4 DWs. An update
 that would make more than 127 header or 2,047 data credits outstanding is a
-Flow Control Protocol Error, and the update is ignored.
+Flow Control Protocol Error, and the update is ignored. An update for a type
+that InitFC advertised as infinite is ignored without an error, and the type
+stays infinite until the next InitFC.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -456,7 +458,7 @@ Read data
 ~~~~~~~~~
 
 The host's completions are checked against the outstanding read before any of
-their data is used: Requester ID, Tag, TC, attributes, Lower Address equal to
+their data is used: Requester ID (the one the read TLP carried), Tag, TC, attributes, Lower Address equal to
 the next expected address, Byte Count equal to the bytes still expected and
 Length within them. A completion other than the last of its read TLP must end
 on a 64-byte boundary of the host address (the RCB is 64 or 128). Completions of
@@ -567,7 +569,8 @@ holds back accepted write data delays the acknowledge by as long.
      - Transmit: the next write split, never inside a TLP. Completer: the next
        completion formed. Receive check of requests: the next TLP boundary.
        Receive check of completions: a lowered MPS applies only once no read
-       tag is outstanding, so completions legal when sent stay legal.
+       tag is outstanding or in quarantine, so completions legal when sent
+       stay legal and late completions of retired tags are dropped silently.
    * - ``mrrs``
      - The next read split.
    * - ``rcb_128``
@@ -576,6 +579,10 @@ holds back accepted write data delays the acknowledge by as long.
      - New tags follow the new setting at once, outstanding tags finish.
    * - ``ro_en``, ``ns_en``
      - TLPs formed after the change.
+   * - ``requester_id``
+     - TLPs formed after the change. A read keeps the ID its TLP was sent
+       with, and its completions are checked against that ID, so reads
+       outstanding across the change complete normally.
    * - ``bme`` cleared
      - No new DMA TLP is formed. The current DMA requests end at the next TLP
        boundary: an aborted write gets ``aborted`` on its done response, and
@@ -610,10 +617,12 @@ Resets
      - nothing
    * - FLR (``cfg.flr``)
      - DMA requests, queued DMA and message TLPs not yet chosen for the link,
-       buffered inbound requests (credits returned), outstanding tags (retired
-       into quarantine), the completion log, the header log.
+       buffered inbound requests (credits returned), non-posted requests still
+       owed a target response, outstanding tags (retired into quarantine), the
+       completion log, the header log.
      - Link flow-control state, credits, completions already queued for
-       transmission, which are sent.
+       transmission, and the completions of non-posted requests already
+       answered by the target. All of these are sent.
    * - Link down (``fc_link_up`` low)
      - As FLR, and also the link-partner credit limits, the receive credit
        counters and every queued TLP.
@@ -635,8 +644,27 @@ Rules:
 * FLR and link down reset the function's DMA engines too. No done response,
   read data beat or further write data is exchanged for DMA requests accepted
   before the reset.
-* Responses on the target port for requests presented before an FLR or link
-  down are accepted and discarded, and never answer a later request.
+* At FLR the non-posted requests received before it are settled in request
+  order. The reset begins in the cycle after ``cfg_req`` first presents the
+  struct with ``flr`` set, and ``tgt_rsp_ready`` is low from then until the
+  function leaves reset. A request whose response was accepted whole on the
+  target port before the reset began is answered. Every answered request, and
+  every UR that the block answers itself ahead of the last answered request,
+  is completed as usual (split at RCB and MPS, each completion TLP whole). The
+  first request still owed a response, or not yet accepted on ``tgt_np``, is
+  cancelled together with every request after it. A UR that the block answers
+  itself and that lies between the last answered request and the first
+  cancelled one may be completed or cancelled.
+* The FLR acknowledge waits until every completion of an answered request has
+  been queued whole for transmission. They are sent like other queued
+  completions, so completion credits withheld by the link partner can delay the
+  acknowledge but not lose them.
+* A cancelled read may already have sent some of its completions, or may
+  finish the completion it was forming in the first cycle of the reset. No
+  other completion is sent for it.
+* Link down cancels every non-posted request, answered or not.
+* Responses on the target port for cancelled requests are accepted after the
+  reset and discarded, and never answer a later request.
 * Link down takes effect, and ends, one cycle after ``fc_link_up`` changes.
   The DLL delivers no TLP beat in the first cycle of link up. An InitFC
   strobe may come in that cycle.
