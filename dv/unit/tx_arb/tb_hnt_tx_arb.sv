@@ -461,7 +461,8 @@ module tb_hnt_tx_arb;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    // A TLP partly sent when link reset comes is finished, so the monitor keeps it open.
+    if (!rst_n || (link_reset && open_tlp == null)) begin
       open_tlp = null;
       open_dws.delete();
       hold_seen = 1'b0;
@@ -488,7 +489,8 @@ module tb_hnt_tx_arb;
       end
 
       // held beat and no gap inside a TLP
-      if (hold_seen) begin
+      // A start held behind the open TLP is cut from the beat when link reset comes.
+      if (hold_seen && !link_reset) begin
         if (!tx_valid || tx_data !== hold_data || tx_sop !== hold_sop || tx_eop !== hold_eop
             || tx_eop_dw !== hold_eop_dw) begin
           fail("beat changed while tx_wait was high");
@@ -601,13 +603,22 @@ module tb_hnt_tx_arb;
     // link reset drops everything and clears the credits
     if (rst_n && link_reset) begin
       for (int c = 0; c < Classes; c++) begin
+        Tlp kept[$];
+        kept.delete();
         while (pending[c].size() != 0) begin
           Tlp t;
           t = pending[c].pop_front();
-          t.droppable = 1'b1;
-          t.dropped = 1'b1;
+          if (t == open_tlp) begin
+            kept.push_back(t);
+          end else begin
+            t.droppable = 1'b1;
+            t.dropped = 1'b1;
+          end
         end
+        pending[c] = kept;
       end
+      // a link reset abandons the drain, so done may rise before the open TLP ends
+      drain_open = 1'b0;
       init_seen = 1'b0;
       for (int t = 0; t < Types; t++) begin
         lim_h[t]  = 0;
