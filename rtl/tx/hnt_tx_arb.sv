@@ -44,7 +44,7 @@ module hnt_tx_arb
     input  hnt_fc_cnt_t                   fc_limit_i,
     input  logic                          fc_limit_valid_i,
     // STATUS
-    output logic         [Lanes-1:0]      rd_sent_valid_o,  // slot 0 is the older read
+    output logic         [Lanes-1:0]      rd_sent_valid_o,   // slot 0 is the older read
     output tag_t         [Lanes-1:0]      rd_sent_tag_o,
     input  logic                          drain_mark_i,
     output logic                          drain_done_o,
@@ -142,11 +142,15 @@ module hnt_tx_arb
   hnt_tx_meta_t [Classes-1:0]             head_meta;
   seq_t         [Classes-1:0]             head_seq;
   logic         [Classes-1:0]             head_met;
+  logic         [Classes-1:0]             second_whole;
+  hnt_tx_meta_t [Classes-1:0]             second_meta;
+  logic         [Classes-1:0]             second_met;
   logic         [Classes-1:0]             pop;
+  logic         [Classes-1:0]             pop_two;
   logic         [Classes-1:0]             queue_empty;
-  logic         [Classes-1:0]             slot_valid;
-  beat_t        [Classes-1:0]             slot_data;
-  logic         [Classes-1:0]             slot_take;
+  logic         [Classes-1:0][       1:0] slot_valid;
+  beat_t        [Classes-1:0][       1:0] slot_data;
+  logic         [Classes-1:0][       1:0] slot_take;
   logic         [Classes-1:0][CountW-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
   seq_t                                   oldest_p;
@@ -177,141 +181,169 @@ module hnt_tx_arb
   assign queue_count[ClassMsg] = CountW'(msg_count);
 
   hnt_tx_arb_queue #(
-      .Depth  (PDepth),
+      .Depth(PDepth),
       .StoreDw(BeatDw),
       .Entries(PEntries),
+      .ReadPorts(1),
       .DropAll(1'b1)
   ) u_p_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_i     (link_clear),
-      .drop_i      (queue_drop),
-      .in_valid_i  (in_valid[ClassP]),
-      .in_ready_o  (in_ready[ClassP]),
-      .in_beat_i   (in_beat[ClassP]),
-      .in_meta_i   (in_meta[ClassP]),
-      .in_seq_i    (in_seq[ClassP]),
-      .mark_a_i    (oldest_msg),
-      .mark_b_i    (oldest_msg),
-      .head_any_o  (head_any[ClassP]),
-      .head_whole_o(head_whole[ClassP]),
-      .head_meta_o (head_meta[ClassP]),
-      .head_seq_o  (head_seq[ClassP]),
-      .head_met_o  (head_met[ClassP]),
-      .pop_i       (pop[ClassP]),
-      .count_o     (p_count),
-      .dropped_o   (p_dropped),
-      .empty_o     (queue_empty[ClassP]),
-      .beat_valid_o(slot_valid[ClassP]),
-      .beat_data_o (slot_data[ClassP]),
-      .beat_take_i (slot_take[ClassP])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_i       (link_clear),
+      .drop_i        (queue_drop),
+      .in_valid_i    (in_valid[ClassP]),
+      .in_ready_o    (in_ready[ClassP]),
+      .in_beat_i     (in_beat[ClassP]),
+      .in_meta_i     (in_meta[ClassP]),
+      .in_seq_i      (in_seq[ClassP]),
+      .mark_a_i      (oldest_msg),
+      .mark_b_i      (oldest_msg),
+      .head_any_o    (head_any[ClassP]),
+      .head_whole_o  (head_whole[ClassP]),
+      .head_meta_o   (head_meta[ClassP]),
+      .head_seq_o    (head_seq[ClassP]),
+      .head_met_o    (head_met[ClassP]),
+      .second_whole_o(second_whole[ClassP]),
+      .second_meta_o (second_meta[ClassP]),
+      .second_met_o  (second_met[ClassP]),
+      .pop_i         (pop[ClassP]),
+      .pop_two_i     (pop_two[ClassP]),
+      .count_o       (p_count),
+      .dropped_o     (p_dropped),
+      .empty_o       (queue_empty[ClassP]),
+      .beat_valid_o  (slot_valid[ClassP]),
+      .beat_data_o   (slot_data[ClassP]),
+      .beat_take_i   (slot_take[ClassP])
   );
 
   hnt_tx_arb_queue #(
-      .Depth  (NpDepth),
+      .Depth(NpDepth),
       .StoreDw(HdrQueueDw),
       .Entries(NpDepth),
+      .ReadPorts(2),
       .DropAll(1'b1)
   ) u_np_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_i     (link_clear),
-      .drop_i      (queue_drop),
-      .in_valid_i  (in_valid[ClassNp]),
-      .in_ready_o  (in_ready[ClassNp]),
-      .in_beat_i   (in_beat[ClassNp]),
-      .in_meta_i   (in_meta[ClassNp]),
-      .in_seq_i    (in_seq[ClassNp]),
-      .mark_a_i    (oldest_p),
-      .mark_b_i    (oldest_msg),
-      .head_any_o  (head_any[ClassNp]),
-      .head_whole_o(head_whole[ClassNp]),
-      .head_meta_o (head_meta[ClassNp]),
-      .head_seq_o  (head_seq[ClassNp]),
-      .head_met_o  (head_met[ClassNp]),
-      .pop_i       (pop[ClassNp]),
-      .count_o     (np_count),
-      .dropped_o   (np_dropped),
-      .empty_o     (queue_empty[ClassNp]),
-      .beat_valid_o(slot_valid[ClassNp]),
-      .beat_data_o (slot_data[ClassNp]),
-      .beat_take_i (slot_take[ClassNp])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_i       (link_clear),
+      .drop_i        (queue_drop),
+      .in_valid_i    (in_valid[ClassNp]),
+      .in_ready_o    (in_ready[ClassNp]),
+      .in_beat_i     (in_beat[ClassNp]),
+      .in_meta_i     (in_meta[ClassNp]),
+      .in_seq_i      (in_seq[ClassNp]),
+      .mark_a_i      (oldest_p),
+      .mark_b_i      (oldest_msg),
+      .head_any_o    (head_any[ClassNp]),
+      .head_whole_o  (head_whole[ClassNp]),
+      .head_meta_o   (head_meta[ClassNp]),
+      .head_seq_o    (head_seq[ClassNp]),
+      .head_met_o    (head_met[ClassNp]),
+      .second_whole_o(second_whole[ClassNp]),
+      .second_meta_o (second_meta[ClassNp]),
+      .second_met_o  (second_met[ClassNp]),
+      .pop_i         (pop[ClassNp]),
+      .pop_two_i     (pop_two[ClassNp]),
+      .count_o       (np_count),
+      .dropped_o     (np_dropped),
+      .empty_o       (queue_empty[ClassNp]),
+      .beat_valid_o  (slot_valid[ClassNp]),
+      .beat_data_o   (slot_data[ClassNp]),
+      .beat_take_i   (slot_take[ClassNp])
   );
 
   hnt_tx_arb_queue #(
-      .Depth  (CplDepth),
+      .Depth(CplDepth),
       .StoreDw(BeatDw),
       .Entries(CplEntries),
+      .ReadPorts(2),
       .DropAll(1'b0)
   ) u_cpl_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_i     (link_clear),
-      .drop_i      (queue_drop),
-      .in_valid_i  (in_valid[ClassCpl]),
-      .in_ready_o  (in_ready[ClassCpl]),
-      .in_beat_i   (in_beat[ClassCpl]),
-      .in_meta_i   (in_meta[ClassCpl]),
-      .in_seq_i    (in_seq[ClassCpl]),
-      .mark_a_i    (oldest_p),
-      .mark_b_i    (oldest_msg),
-      .head_any_o  (head_any[ClassCpl]),
-      .head_whole_o(head_whole[ClassCpl]),
-      .head_meta_o (head_meta[ClassCpl]),
-      .head_seq_o  (head_seq[ClassCpl]),
-      .head_met_o  (head_met[ClassCpl]),
-      .pop_i       (pop[ClassCpl]),
-      .count_o     (cpl_count),
-      .dropped_o   (cpl_dropped),
-      .empty_o     (queue_empty[ClassCpl]),
-      .beat_valid_o(slot_valid[ClassCpl]),
-      .beat_data_o (slot_data[ClassCpl]),
-      .beat_take_i (slot_take[ClassCpl])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_i       (link_clear),
+      .drop_i        (queue_drop),
+      .in_valid_i    (in_valid[ClassCpl]),
+      .in_ready_o    (in_ready[ClassCpl]),
+      .in_beat_i     (in_beat[ClassCpl]),
+      .in_meta_i     (in_meta[ClassCpl]),
+      .in_seq_i      (in_seq[ClassCpl]),
+      .mark_a_i      (oldest_p),
+      .mark_b_i      (oldest_msg),
+      .head_any_o    (head_any[ClassCpl]),
+      .head_whole_o  (head_whole[ClassCpl]),
+      .head_meta_o   (head_meta[ClassCpl]),
+      .head_seq_o    (head_seq[ClassCpl]),
+      .head_met_o    (head_met[ClassCpl]),
+      .second_whole_o(second_whole[ClassCpl]),
+      .second_meta_o (second_meta[ClassCpl]),
+      .second_met_o  (second_met[ClassCpl]),
+      .pop_i         (pop[ClassCpl]),
+      .pop_two_i     (pop_two[ClassCpl]),
+      .count_o       (cpl_count),
+      .dropped_o     (cpl_dropped),
+      .empty_o       (queue_empty[ClassCpl]),
+      .beat_valid_o  (slot_valid[ClassCpl]),
+      .beat_data_o   (slot_data[ClassCpl]),
+      .beat_take_i   (slot_take[ClassCpl])
   );
 
   hnt_tx_arb_queue #(
-      .Depth  (MsgDepth),
+      .Depth(MsgDepth),
       .StoreDw(HdrQueueDw),
       .Entries(MsgDepth),
+      .ReadPorts(2),
       .DropAll(1'b1)
   ) u_msg_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_i     (link_clear),
-      .drop_i      (queue_drop),
-      .in_valid_i  (in_valid[ClassMsg]),
-      .in_ready_o  (in_ready[ClassMsg]),
-      .in_beat_i   (in_beat[ClassMsg]),
-      .in_meta_i   (in_meta[ClassMsg]),
-      .in_seq_i    (in_seq[ClassMsg]),
-      .mark_a_i    (oldest_p),
-      .mark_b_i    (oldest_p),
-      .head_any_o  (head_any[ClassMsg]),
-      .head_whole_o(head_whole[ClassMsg]),
-      .head_meta_o (head_meta[ClassMsg]),
-      .head_seq_o  (head_seq[ClassMsg]),
-      .head_met_o  (head_met[ClassMsg]),
-      .pop_i       (pop[ClassMsg]),
-      .count_o     (msg_count),
-      .dropped_o   (msg_dropped),
-      .empty_o     (queue_empty[ClassMsg]),
-      .beat_valid_o(slot_valid[ClassMsg]),
-      .beat_data_o (slot_data[ClassMsg]),
-      .beat_take_i (slot_take[ClassMsg])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_i       (link_clear),
+      .drop_i        (queue_drop),
+      .in_valid_i    (in_valid[ClassMsg]),
+      .in_ready_o    (in_ready[ClassMsg]),
+      .in_beat_i     (in_beat[ClassMsg]),
+      .in_meta_i     (in_meta[ClassMsg]),
+      .in_seq_i      (in_seq[ClassMsg]),
+      .mark_a_i      (oldest_p),
+      .mark_b_i      (oldest_p),
+      .head_any_o    (head_any[ClassMsg]),
+      .head_whole_o  (head_whole[ClassMsg]),
+      .head_meta_o   (head_meta[ClassMsg]),
+      .head_seq_o    (head_seq[ClassMsg]),
+      .head_met_o    (head_met[ClassMsg]),
+      .second_whole_o(second_whole[ClassMsg]),
+      .second_meta_o (second_meta[ClassMsg]),
+      .second_met_o  (second_met[ClassMsg]),
+      .pop_i         (pop[ClassMsg]),
+      .pop_two_i     (pop_two[ClassMsg]),
+      .count_o       (msg_count),
+      .dropped_o     (msg_dropped),
+      .empty_o       (queue_empty[ClassMsg]),
+      .beat_valid_o  (slot_valid[ClassMsg]),
+      .beat_data_o   (slot_data[ClassMsg]),
+      .beat_take_i   (slot_take[ClassMsg])
   );
 
   // CREDIT CHECK
   fc_type_e  [Classes-1:0]              head_type;
   logic      [Classes-1:0][DataCrW-1:0] head_data;
   logic      [Classes-1:0]              credit_ok;
+  fc_type_e  [Classes-1:0]              second_type;
+  logic      [Classes-1:0][DataCrW-1:0] second_data;
+  logic      [Classes-1:0][Classes-1:0] pair_credit_ok;
   logic                                 grant;
   logic      [ ClassW-1:0]              grant_index;
   tx_class_e                            grant_class;
+  logic                                 second;
+  logic      [ ClassW-1:0]              second_index;
+  tx_class_e                            second_class;
 
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      head_type[c] = head_meta[c].fc_type;
-      head_data[c] = head_meta[c].data_credits;
+      head_type[c]   = head_meta[c].fc_type;
+      head_data[c]   = head_meta[c].data_credits;
+      second_type[c] = second_meta[c].fc_type;
+      second_data[c] = second_meta[c].data_credits;
     end
   end
 
@@ -326,8 +358,13 @@ module hnt_tx_arb
       .head_type_i     (head_type),
       .head_data_i     (head_data),
       .head_ok_o       (credit_ok),
+      .second_type_i   (second_type),
+      .second_data_i   (second_data),
+      .pair_ok_o       (pair_credit_ok),
       .consume_i       (grant),
       .consume_head_i  (grant_index),
+      .consume_two_i   (second),
+      .consume_second_i(second_index),
       .err_o           (err_o)
   );
 
@@ -340,20 +377,52 @@ module hnt_tx_arb
   assign order_ok[ClassNp]  = head_met[ClassNp];
   assign order_ok[ClassCpl] = head_meta[ClassCpl].ro || head_met[ClassCpl];
 
+  logic [Classes-1:0] allowed;
+
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      cand[c] = head_whole[c] && order_ok[c] && credit_ok[c] && !link_down
-                && (!fn_reset_i || (tx_class_e'(c) == ClassCpl));
+      allowed[c] = !link_down && (!fn_reset_i || (tx_class_e'(c) == ClassCpl));
+      cand[c]    = head_whole[c] && order_ok[c] && credit_ok[c] && allowed[c];
+    end
+  end
+
+  // SECOND TLP OF THE CYCLE
+  // A second TLP is chosen only behind a single-lane first, so both can start in one beat.
+  // Its order flags do not count the first as chosen, which can only hold it back, and its
+  // credits are checked behind those of the first.
+  logic [Classes-1:0]              second_order_ok;
+  logic [Classes-1:0]              single_lane;
+  logic [Classes-1:0][Classes-1:0] pair;
+
+  assign second_order_ok[ClassP]   = second_meta[ClassP].ro || second_met[ClassP];
+  assign second_order_ok[ClassMsg] = second_meta[ClassMsg].ro || second_met[ClassMsg];
+  assign second_order_ok[ClassNp]  = second_met[ClassNp];
+  assign second_order_ok[ClassCpl] = second_meta[ClassCpl].ro || second_met[ClassCpl];
+
+  always_comb begin
+    for (int unsigned f = 0; f < Classes; f++) begin
+      single_lane[f] = (head_meta[f].tlp_dw <= (TlpDwW + 1)'(LaneDw));
+      for (int unsigned c = 0; c < Classes; c++) begin
+        if (c == f) begin
+          pair[f][c] = single_lane[f] && second_whole[c] && second_order_ok[c]
+                       && pair_credit_ok[f][c] && allowed[c];
+        end else begin
+          pair[f][c] = single_lane[f] && head_whole[c] && order_ok[c]
+                       && pair_credit_ok[f][c] && allowed[c];
+        end
+      end
     end
   end
 
   // ARBITRATION
   logic                         grant_ready;
   logic [Classes-1:0][TlpDwW:0] head_size;
+  logic [Classes-1:0][TlpDwW:0] second_size;
 
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      head_size[c] = head_meta[c].tlp_dw;
+      head_size[c]   = head_meta[c].tlp_dw;
+      second_size[c] = second_meta[c].tlp_dw;
     end
   end
 
@@ -364,73 +433,118 @@ module hnt_tx_arb
       .QuantumCpl(QuantumCpl),
       .QuantumMsg(QuantumMsg)
   ) u_drr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear_i      (link_clear),
-      .enable_i     (grant_ready),
-      .cand_i       (cand),
-      .size_i       (head_size),
-      .grant_o      (grant),
-      .grant_class_o(grant_index)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_i       (link_clear),
+      .enable_i      (grant_ready),
+      .cand_i        (cand),
+      .size_i        (head_size),
+      .pair_i        (pair),
+      .second_size_i (second_size),
+      .grant_o       (grant),
+      .grant_class_o (grant_index),
+      .second_o      (second),
+      .second_class_o(second_index)
   );
 
-  assign grant_class = tx_class_e'(grant_index);
+  assign grant_class  = tx_class_e'(grant_index);
+  assign second_class = tx_class_e'(second_index);
 
-  always_comb begin
-    pop = '0;
-    pop[grant_class] = grant;
-  end
-
-  // CHOSEN TLPS
-  tx_grant_t [Classes-1:0] head_entry;
-  tx_grant_t               grant_entry;
-  logic                    out_grant_valid;
-  tx_grant_t               out_grant;
-  logic                    out_grant_take;
-
-  // Entries are formed for every head ahead of the choice, which then only selects one.
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      logic [TlpDwW:0] last_dw;
-      last_dw                = head_size[c] - 1'b1;
-      head_entry[c].cls      = tx_class_e'(c);
-      head_entry[c].beats    = BeatCntW'((head_size[c] + (TlpDwW + 1)'(BeatDw - 1)) >> DwIdxW);
-      head_entry[c].last_two = last_dw[LaneDwIdxW];
-      head_entry[c].eop_dw   = last_dw[LaneDwIdxW-1:0];
-      head_entry[c].is_read  = head_meta[c].is_read;
-      head_entry[c].tag      = head_meta[c].tag;
+      pop[c]     = (grant && (grant_class == tx_class_e'(c)))
+                   || (second && (second_class == tx_class_e'(c)));
+      pop_two[c] = grant && second && (grant_class == tx_class_e'(c))
+                   && (second_class == tx_class_e'(c));
     end
   end
 
-  assign grant_entry = head_entry[grant_class];
+  // CHOSEN TLPS
+  localparam int unsigned GrantDepth = 4;
+  localparam int unsigned GrantAw = $clog2(GrantDepth);
 
-  hnt_fifo #(
-      .data_t(tx_grant_t),
-      .Depth (2)
-  ) u_grant_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear_i    (link_clear),
-      .in_valid_i (grant),
-      .in_ready_o (grant_ready),
-      .in_data_i  (grant_entry),
-      .out_valid_o(out_grant_valid),
-      .out_ready_i(out_grant_take),
-      .out_data_o (out_grant),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The arbiter needs only the ready of the two-entry FIFO.
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  tx_grant_t [Classes-1:0] head_entry;
+  tx_grant_t [Classes-1:0] second_entry;
+  tx_grant_t               first_entry;
+  tx_grant_t               behind_entry;
+
+  // The credit fields of the entry are not needed once it is chosen.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tx_grant_t grant_of(hnt_tx_meta_t meta, tx_class_e cls);
+    tx_grant_t            entry;
+    logic      [TlpDwW:0] last_dw;
+    last_dw        = meta.tlp_dw - 1'b1;
+    entry.cls      = cls;
+    entry.beats    = BeatCntW'((meta.tlp_dw + (TlpDwW + 1)'(BeatDw - 1)) >> DwIdxW);
+    entry.last_two = last_dw[LaneDwIdxW];
+    entry.eop_dw   = last_dw[LaneDwIdxW-1:0];
+    entry.is_read  = meta.is_read;
+    entry.tag      = meta.tag;
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entries are formed for every head ahead of the choice, which then only selects.
+  always_comb begin
+    for (int unsigned c = 0; c < Classes; c++) begin
+      head_entry[c]   = grant_of(head_meta[c], tx_class_e'(c));
+      second_entry[c] = grant_of(second_meta[c], tx_class_e'(c));
+    end
+  end
+
+  assign first_entry = head_entry[grant_class];
+  assign behind_entry = (second_class == grant_class) ? second_entry[grant_class]
+                                                      : head_entry[second_class];
+
+  // Grant FIFO, two in and two out per cycle
+  tx_grant_t [GrantDepth-1:0] grant_mem_q;
+  logic      [     GrantAw:0] grant_wr_q;
+  logic      [     GrantAw:0] grant_rd_q;
+  logic      [     GrantAw:0] grant_count;
+  logic      [           1:0] out_grant_valid;
+  tx_grant_t [           1:0] out_grant;
+  logic      [           1:0] out_grant_take;
+
+  assign grant_count = grant_wr_q - grant_rd_q;
+  assign grant_ready = (grant_count <= (GrantAw + 1)'(GrantDepth - 2));
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      out_grant_valid[k] = (grant_count > (GrantAw + 1)'(k));
+      out_grant[k]       = grant_mem_q[GrantAw'(grant_rd_q)+GrantAw'(k)];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_wr_q <= '0;
+      grant_rd_q <= '0;
+    end else if (link_clear) begin
+      grant_wr_q <= '0;
+      grant_rd_q <= '0;
+    end else begin
+      grant_wr_q <= grant_wr_q + (GrantAw + 1)'(grant) + (GrantAw + 1)'(second);
+      grant_rd_q <= grant_rd_q + (GrantAw + 1)'(out_grant_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      grant_mem_q[GrantAw'(grant_wr_q)] <= first_entry;
+    end
+    if (second) begin
+      grant_mem_q[GrantAw'(grant_wr_q)+1'b1] <= behind_entry;
+    end
+  end
 
   // OUTPUT STAGE
   // No TLP starts after link down, only the one already open is finished.
-  logic    pack_grant_valid;
-  logic    out_valid;
-  tx_out_t out_beat;
-  logic    out_xfer;
+  logic    [1:0] pack_grant_valid;
+  logic          out_valid;
+  tx_out_t       out_beat;
+  logic          out_xfer;
 
-  assign pack_grant_valid = out_grant_valid && !link_down;
+  assign pack_grant_valid = out_grant_valid & {2{!link_down}};
 
   hnt_tx_arb_pack u_pack (
       .clk          (clk),
@@ -460,12 +574,20 @@ module hnt_tx_arb
     end
   end
 
-  assign tx_valid_o      = out_valid && !link_clear;
-  assign tx_sop_o        = out_beat.sop & ~lane_cut;
-  assign tx_eop_o        = out_beat.eop & ~lane_cut;
-  assign out_xfer        = tx_valid_o && !tx_wait_i;
-  assign rd_sent_valid_o = {1'b0, out_xfer && out_beat.read_end && !link_down};
-  assign rd_sent_tag_o   = {tag_t'(0), out_beat.tag};
+  assign tx_valid_o = out_valid && !link_clear;
+  assign tx_sop_o   = out_beat.sop & ~lane_cut;
+  assign tx_eop_o   = out_beat.eop & ~lane_cut;
+  assign out_xfer   = tx_valid_o && !tx_wait_i;
+
+  // READ STARTS
+  // Reads fill slot 0 first, so slot 1 holds the read in lane 1 when lane 0 has one too.
+  logic report;
+
+  assign report             = out_xfer && !link_down;
+  assign rd_sent_valid_o[0] = report && (out_beat.read_end != '0);
+  assign rd_sent_tag_o[0]   = out_beat.read_end[0] ? out_beat.tag[0] : out_beat.tag[1];
+  assign rd_sent_valid_o[1] = report && (out_beat.read_end == '1);
+  assign rd_sent_tag_o[1]   = out_beat.tag[1];
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -513,10 +635,10 @@ module hnt_tx_arb
       pnm_inflight_q <= '0;
     end else begin
       open_q <= open_d;
-      chosen_q <= chosen_q + count_t'(grant);
+      chosen_q <= chosen_q + count_t'(grant) + count_t'(second);
       sent_q <= sent_q + count_t'(xfer_ends);
       pnm_inflight_q <= pnm_inflight_q + count_t'(grant && (grant_class != ClassCpl))
-                        - count_t'(xfer_pnm_ends);
+                        + count_t'(second && (second_class != ClassCpl)) - count_t'(xfer_pnm_ends);
     end
   end
 
@@ -636,9 +758,25 @@ module hnt_tx_arb
   grant_whole :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset_i)
     grant |-> head_whole[grant_class] && credit_ok[grant_class]);
+  // verilog_format: off
+  second_whole_checked :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset_i)
+    second |-> grant && single_lane[grant_class]
+               && ((second_class == grant_class) ? second_whole[second_class]
+                                                 : head_whole[second_class])
+               && pair_credit_ok[grant_class][second_class]);
+  // verilog_format: on
   grant_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant && fn_reset_i |-> grant_class == ClassCpl);
+  second_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    second && fn_reset_i |-> second_class == ClassCpl);
+  grant_fifo_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_count <= (GrantAw + 1)'(GrantDepth));
+  grant_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n || link_clear)
+    (GrantAw + 1)'(out_grant_take) <= grant_count);
 
   // Output framing under wait
   logic frame_bad;
@@ -674,7 +812,7 @@ module hnt_tx_arb
     tx_valid_o |-> open_q || tx_sop_o[0] || tx_sop_o[1]);
   idle_counts :
   assert property (@(posedge clk) disable iff (!rst_n || link_clear)
-    (chosen_q - sent_q) <= count_t'(8) && pnm_inflight_q <= count_t'(8));
+    (chosen_q - sent_q) <= count_t'(10) && pnm_inflight_q <= count_t'(10));
 
   // Reference queues for order and passing rules, with wide sequence numbers. They are
   // updated in program order within a cycle, and the functions look at part of a beat.
@@ -767,6 +905,33 @@ module hnt_tx_arb
         end
         void'(ghost_waiting[grant_class].pop_front());
         ghost_chosen[grant_class].push_back(chosen);
+      end
+
+      // second choice of the cycle, against the queues after the first
+      if (second) begin
+        ghost_t chosen;
+        int unsigned oldest_posted;
+        bit posted_waiting;
+        chosen = ghost_waiting[second_class][0];
+        posted_waiting = 1'b0;
+        oldest_posted = 0;
+        for (int c = 0; c < Classes; c++) begin
+          if ((tx_class_e'(c) == ClassP || tx_class_e'(c) == ClassMsg) && tx_class_e'(c) != second_class
+              && ghost_waiting[c].size() != 0) begin
+            if (!posted_waiting || ghost_waiting[c][0].seq < oldest_posted) begin
+              oldest_posted = ghost_waiting[c][0].seq;
+            end
+            posted_waiting = 1'b1;
+          end
+        end
+        if (posted_waiting && !chosen.ro && oldest_posted < chosen.seq) begin
+          passing_fail = 1'b1;
+        end
+        if (posted_waiting && (second_class == ClassNp) && oldest_posted < chosen.seq) begin
+          passing_fail = 1'b1;
+        end
+        void'(ghost_waiting[second_class].pop_front());
+        ghost_chosen[second_class].push_back(chosen);
       end
 
       // one-to-one order per class on the link

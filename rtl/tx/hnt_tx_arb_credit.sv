@@ -19,9 +19,16 @@ module hnt_tx_arb_credit
     input  fc_type_e     [Heads-1:0]              head_type_i,
     input  logic         [Heads-1:0][DataCrW-1:0] head_data_i,
     output logic         [Heads-1:0]              head_ok_o,
+    // CHECK OF A SECOND TLP BEHIND EACH HEAD
+    // Entry [f][s] is the head of queue s, or the second head of queue f when s is f.
+    input  fc_type_e     [Heads-1:0]              second_type_i,
+    input  logic         [Heads-1:0][DataCrW-1:0] second_data_i,
+    output logic         [Heads-1:0][  Heads-1:0] pair_ok_o,
     // CONSUME AT CHOICE
     input  logic                                  consume_i,
     input  logic         [HeadW-1:0]              consume_head_i,
+    input  logic                                  consume_two_i,
+    input  logic         [HeadW-1:0]              consume_second_i,
     // STATUS
     output hnt_err_evt_t                          err_o
 );
@@ -126,26 +133,90 @@ module hnt_tx_arb_credit
     end
   end
 
+  // SEND CHECK AND HEADROOM AFTER EACH PAIR
+  // A second TLP of the same type as the first is checked against the headroom left by
+  // both. One of another type is checked alone.
+  logic [Heads-1:0][Heads-1:0][  Types-1:0] pair_is;
+  logic [Heads-1:0][Heads-1:0]              pair_same;
+  logic [Heads-1:0][Heads-1:0][ HdrCrW-1:0] pair_hdr_after;
+  logic [Heads-1:0][Heads-1:0][DataCrW-1:0] pair_data_after;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Heads; f++) begin
+      for (int unsigned h = 0; h < Heads; h++) begin
+        fc_type_e               second_type;
+        logic     [DataCrW-1:0] second_data;
+        logic     [DataCrW-1:0] both_data;
+        logic     [ HdrCrW-1:0] hdr_left;
+        logic     [DataCrW-1:0] data_left;
+        logic                   hdr_ok;
+        logic                   data_ok;
+        second_type = (h == f) ? second_type_i[f] : head_type_i[h];
+        second_data = (h == f) ? second_data_i[f] : head_data_i[h];
+        pair_same[f][h] = (second_type == head_type_i[f]);
+        both_data = second_data + (pair_same[f][h] ? head_data_i[f] : '0);
+        hdr_left = '0;
+        data_left = '0;
+        hdr_ok = 1'b0;
+        data_ok = 1'b0;
+        pair_hdr_after[f][h] = '0;
+        pair_data_after[f][h] = '0;
+        for (int unsigned t = 0; t < Types; t++) begin
+          pair_is[f][h][t] = (second_type == fc_type_e'(t));
+          if (pair_is[f][h][t]) begin
+            hdr_left = hdr_avail_q[t] - (pair_same[f][h] ? HdrCrW'(2) : HdrCrW'(1));
+            data_left = data_avail_q[t] - both_data;
+            hdr_ok = hdr_inf_q[t] || (hdr_left <= HdrHalf);
+            data_ok = data_inf_q[t] || (data_left <= DataHalf);
+            pair_hdr_after[f][h]  = apply[t] ? (hdr_gap[t] - (pair_same[f][h] ? HdrCrW'(2)
+                                                                               : HdrCrW'(1)))
+                                             : hdr_left;
+            pair_data_after[f][h] = apply[t] ? (data_gap[t] - both_data) : data_left;
+          end
+        end
+        pair_ok_o[f][h] = init_seen_q && (pair_is[f][h] != '0) && hdr_ok && data_ok;
+      end
+    end
+  end
+
   // UPDATE
-  // The headroom after the chosen head is picked by an AND-OR of the decoded choice. Written
-  // as an indexed select, synthesis shares one subtractor behind the late choice.
+  // The headroom after the chosen heads is picked by an AND-OR of the decoded choice.
+  // Written as an indexed select, synthesis shares one subtractor behind the late choice.
   logic [Heads-1:0]              consume_hot;
+  logic [Heads-1:0][  Heads-1:0] consume_pair;
   logic [Types-1:0]              consume_is;
   logic [Types-1:0][ HdrCrW-1:0] hdr_chosen;
   logic [Types-1:0][DataCrW-1:0] data_chosen;
 
   always_comb begin
-    for (int unsigned h = 0; h < Heads; h++) begin
-      consume_hot[h] = consume_i && (consume_head_i == HeadW'(h));
+    for (int unsigned f = 0; f < Heads; f++) begin
+      consume_hot[f] = consume_i && !consume_two_i && (consume_head_i == HeadW'(f));
+      for (int unsigned h = 0; h < Heads; h++) begin
+        consume_pair[f][h] = consume_i && consume_two_i && (consume_head_i == HeadW'(f))
+                             && (consume_second_i == HeadW'(h));
+      end
     end
     for (int unsigned t = 0; t < Types; t++) begin
       consume_is[t]  = 1'b0;
       hdr_chosen[t]  = '0;
       data_chosen[t] = '0;
-      for (int unsigned h = 0; h < Heads; h++) begin
-        consume_is[t]  = consume_is[t] | (consume_hot[h] & head_is[h][t]);
-        hdr_chosen[t]  = hdr_chosen[t] | ({HdrCrW{consume_hot[h]}} & hdr_after[h]);
-        data_chosen[t] = data_chosen[t] | ({DataCrW{consume_hot[h]}} & data_after[h]);
+      for (int unsigned f = 0; f < Heads; f++) begin
+        consume_is[t] = consume_is[t] | (consume_hot[f] & head_is[f][t]);
+        hdr_chosen[t] = hdr_chosen[t] | ({HdrCrW{consume_hot[f] & head_is[f][t]}} & hdr_after[f]);
+        data_chosen[t] = data_chosen[t]
+                         | ({DataCrW{consume_hot[f] & head_is[f][t]}} & data_after[f]);
+        for (int unsigned h = 0; h < Heads; h++) begin
+          // The second's headroom covers the first when both are of this type.
+          logic second_here;
+          logic first_only;
+          second_here = consume_pair[f][h] & pair_is[f][h][t];
+          first_only = consume_pair[f][h] & head_is[f][t] & !pair_is[f][h][t];
+          consume_is[t] = consume_is[t] | second_here | first_only;
+          hdr_chosen[t] = hdr_chosen[t] | ({HdrCrW{second_here}} & pair_hdr_after[f][h])
+                          | ({HdrCrW{first_only}} & hdr_after[f]);
+          data_chosen[t] = data_chosen[t] | ({DataCrW{second_here}} & pair_data_after[f][h])
+                           | ({DataCrW{first_only}} & data_after[f]);
+        end
       end
     end
   end
@@ -206,9 +277,29 @@ module hnt_tx_arb_credit
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [DataCrW-1:0] consume_data;
+  // Credits taken per type this cycle, counted from the inputs apart from the selects above
+  logic [Types-1:0][ HdrCrW-1:0] hdr_taken;
+  logic [Types-1:0][DataCrW-1:0] data_taken;
 
-  assign consume_data = head_data_i[consume_head_i];
+  always_comb begin
+    hdr_taken  = '0;
+    data_taken = '0;
+    if (consume_i) begin
+      hdr_taken[head_type_i[consume_head_i]]  = HdrCrW'(1);
+      data_taken[head_type_i[consume_head_i]] = head_data_i[consume_head_i];
+    end
+    if (consume_i && consume_two_i) begin
+      if (consume_second_i == consume_head_i) begin
+        hdr_taken[second_type_i[consume_head_i]] = hdr_taken[second_type_i[consume_head_i]] + 1'b1;
+        data_taken[second_type_i[consume_head_i]] = data_taken[second_type_i[consume_head_i]]
+                                                    + second_data_i[consume_head_i];
+      end else begin
+        hdr_taken[head_type_i[consume_second_i]] = hdr_taken[head_type_i[consume_second_i]] + 1'b1;
+        data_taken[head_type_i[consume_second_i]] = data_taken[head_type_i[consume_second_i]]
+                                                    + head_data_i[consume_second_i];
+      end
+    end
+  end
 
   for (genvar t = 0; t < Types; t++) begin : g_check
     hdr_outstanding :
@@ -219,16 +310,26 @@ module hnt_tx_arb_credit
       !data_inf_q[t] |-> data_avail_q[t] <= DataCrW'(MaxDataOutstanding));
     hdr_within_limit :
     assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      consume_is[t] && !hdr_inf_q[t] |-> hdr_avail_q[t] >= HdrCrW'(1));
+      !hdr_inf_q[t] |-> hdr_avail_q[t] >= hdr_taken[t]);
     data_within_limit :
     assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-      consume_is[t] && !data_inf_q[t] |-> data_avail_q[t] >= consume_data);
+      !data_inf_q[t] |-> data_avail_q[t] >= data_taken[t]);
+    // verilog_format: off
+    consumed_exact :
+    assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+      consume_is[t] && !strobe_q
+      |=> (hdr_avail_q[t] == $past(hdr_avail_q[t] - hdr_taken[t]))
+          && (data_avail_q[t] == $past(data_avail_q[t] - data_taken[t])));
+    // verilog_format: on
   end
   consume_initialized :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i) consume_i |-> init_seen_q);
   consume_checked :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     consume_i |-> head_ok_o[consume_head_i]);
+  consume_two_checked :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    consume_two_i |-> consume_i && pair_ok_o[consume_head_i][consume_second_i]);
 `endif
 
 endmodule

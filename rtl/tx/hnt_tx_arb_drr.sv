@@ -9,18 +9,24 @@ module hnt_tx_arb_drr
     parameter int unsigned QuantumMsg = 32,
     localparam int unsigned Cw = $clog2(Classes)
 ) (
-    input  logic                         clk,
+    input  logic                            clk,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions' disable iff reads rst_n as a plain signal, which is no
     // synchronous use in logic.
-    input  logic                         rst_n,
+    input  logic                            rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                         clear_i,
-    input  logic                         enable_i,
-    input  logic [Classes-1:0]           cand_i,
-    input  logic [Classes-1:0][TlpDwW:0] size_i,
-    output logic                         grant_o,
-    output logic [     Cw-1:0]           grant_class_o
+    input  logic                            clear_i,
+    input  logic                            enable_i,
+    input  logic [Classes-1:0]              cand_i,
+    input  logic [Classes-1:0][   TlpDwW:0] size_i,
+    // SECOND TLP BEHIND EACH POSSIBLE FIRST
+    // Entry [f][c] is the head of class c, or the second head of class f when c is f.
+    input  logic [Classes-1:0][Classes-1:0] pair_i,
+    input  logic [Classes-1:0][   TlpDwW:0] second_size_i,
+    output logic                            grant_o,
+    output logic [     Cw-1:0]              grant_class_o,
+    output logic                            second_o,
+    output logic [     Cw-1:0]              second_class_o
 );
 
   localparam int unsigned DeficitW = TlpDwW + 4;
@@ -32,6 +38,8 @@ module hnt_tx_arb_drr
 
   logic     [     Cw-1:0] cur_q;
   deficit_t [Classes-1:0] deficit_q;
+  deficit_t [Classes-1:0] charge_q;  // second TLP of the last cycle, not yet in the deficit
+  deficit_t [Classes-1:0] deficit_now;
   deficit_t [Classes-1:0] deficit_d;
   deficit_t [Classes-1:0] topped;
   deficit_t [Classes-1:0] stay_after;
@@ -44,13 +52,16 @@ module hnt_tx_arb_drr
   logic     [Classes-1:0] passed;
 
   // SUMS AHEAD OF THE CHOICE
-  // Every deficit a choice can write is formed from registers, so the choice only selects.
+  // The size of a second TLP is charged to its class in the next cycle, before any other
+  // use of the deficit, which keeps the late choice free of an adder. Every deficit a
+  // choice can write is formed from registers, so the choice only selects.
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      topped[c]       = deficit_q[c] + Quantum[c];
-      stay_after[c]   = deficit_q[c] - deficit_t'(size_i[c]);
-      topped_after[c] = deficit_q[c] + (Quantum[c] - deficit_t'(size_i[c]));
-      positive[c]     = (deficit_q[c] > 0);
+      deficit_now[c]  = deficit_q[c] - charge_q[c];
+      topped[c]       = deficit_now[c] + Quantum[c];
+      stay_after[c]   = deficit_now[c] - deficit_t'(size_i[c]);
+      topped_after[c] = deficit_now[c] + (Quantum[c] - deficit_t'(size_i[c]));
+      positive[c]     = (deficit_now[c] > 0);
       ready[c]        = cand_i[c] && (topped[c] > 0);
     end
   end
@@ -79,9 +90,47 @@ module hnt_tx_arb_drr
   assign grant_o       = enable_i && (stay || found);
   assign grant_class_o = stay ? cur_q : next;
 
+  // SECOND CHOICE
+  // Behind every possible first class the second is found ahead of the first choice, in
+  // round-robin order after that class and the class itself last, and the first choice
+  // only selects it. A second needs deficit left in its class, after the first when both
+  // are of one class, so seconds stay within the quanta.
+  logic [Classes-1:0]              left_after_first;
+  logic [Classes-1:0][Classes-1:0] pair_fair;
+  logic [Classes-1:0]              second_found;
+  logic [Classes-1:0][     Cw-1:0] second_pick;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Classes; f++) begin
+      left_after_first[f] = (stay && (Cw'(f) == cur_q)) ? (stay_after[f] > 0)
+                                                        : (topped_after[f] > 0);
+      for (int unsigned c = 0; c < Classes; c++) begin
+        pair_fair[f][c] = pair_i[f][c] && ((c == f) ? left_after_first[f] : (topped[c] > 0));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < Classes; f++) begin
+      second_found[f] = 1'b0;
+      second_pick[f]  = Cw'(f);
+      for (int unsigned step = 1; step <= Classes; step++) begin
+        logic [Cw-1:0] c;
+        c = Cw'(f) + Cw'(step);
+        if (!second_found[f] && pair_fair[f][c]) begin
+          second_found[f] = 1'b1;
+          second_pick[f]  = c;
+        end
+      end
+    end
+  end
+
+  assign second_o       = grant_o && second_found[grant_class_o];
+  assign second_class_o = second_pick[grant_class_o];
+
   // DEFICIT UPDATE
   always_comb begin
-    deficit_d = deficit_q;
+    deficit_d = deficit_now;
     for (int unsigned c = 0; c < Classes; c++) begin
       if (enable_i && stay) begin
         if (Cw'(c) == cur_q) begin
@@ -90,10 +139,10 @@ module hnt_tx_arb_drr
       end else if (enable_i && found) begin
         if (passed[c]) begin
           // Visited but still short: keep the quantum, or forget a credit of an idle class.
-          deficit_d[c] = cand_i[c] ? topped[c] : (positive[c] ? '0 : deficit_q[c]);
+          deficit_d[c] = cand_i[c] ? topped[c] : (positive[c] ? '0 : deficit_now[c]);
         end
         if ((Cw'(c) == cur_q) && (next != cur_q)) begin
-          deficit_d[c] = (!cand_i[c] && positive[c]) ? '0 : deficit_q[c];
+          deficit_d[c] = (!cand_i[c] && positive[c]) ? '0 : deficit_now[c];
         end
         if (Cw'(c) == next) begin
           deficit_d[c] = topped_after[c];
@@ -111,11 +160,20 @@ module hnt_tx_arb_drr
     if (!rst_n) begin
       cur_q     <= '0;
       deficit_q <= '0;
+      charge_q  <= '0;
     end else if (clear_i) begin
       cur_q     <= '0;
       deficit_q <= '0;
+      charge_q  <= '0;
     end else begin
       deficit_q <= deficit_d;
+      for (int unsigned c = 0; c < Classes; c++) begin
+        charge_q[c] <= '0;
+        if (second_o && (second_class_o == Cw'(c))) begin
+          charge_q[c] <= (grant_class_o == Cw'(c)) ? deficit_t'(second_size_i[c])
+                                                   : deficit_t'(size_i[c]);
+        end
+      end
       if (grant_o) begin
         cur_q <= grant_class_o;
       end
@@ -127,9 +185,38 @@ module hnt_tx_arb_drr
   grant_candidate :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     grant_o |-> cand_i[grant_class_o]);
+  second_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    second_o |-> grant_o && pair_i[grant_class_o][second_class_o]);
   work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    enable_i && (cand_i != '0) && (deficit_q[cur_q] > 0) && cand_i[cur_q] |-> grant_o);
+    enable_i && (cand_i != '0) && (deficit_now[cur_q] > 0) && cand_i[cur_q] |-> grant_o);
+  second_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    grant_o && (pair_fair[grant_class_o] != '0) |-> second_o);
+  // The second TLP's size is charged to its class in the next cycle, and nothing else is.
+  logic              second_q;
+  logic     [Cw-1:0] second_class_q;
+  deficit_t          second_size_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q       <= 1'b0;
+      second_class_q <= '0;
+      second_size_q  <= '0;
+    end else begin
+      second_q <= second_o && !clear_i;
+      second_class_q <= second_class_o;
+      second_size_q  <= (second_class_o == grant_class_o) ? deficit_t'(second_size_i[second_class_o])
+                                                          : deficit_t'(size_i[second_class_o]);
+    end
+  end
+
+  for (genvar c = 0; c < Classes; c++) begin : g_charge
+    second_charged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      charge_q[c] == ((second_q && (second_class_q == Cw'(c))) ? second_size_q : '0));
+  end
   quantum_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     (QuantumP > 0) && (QuantumNp > 0) && (QuantumCpl > 0) && (QuantumMsg > 0)

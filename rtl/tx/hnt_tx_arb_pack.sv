@@ -3,25 +3,25 @@ module hnt_tx_arb_pack
   import hnt_pkg::*;
   import hnt_tx_arb_pkg::*;
 (
-    input  logic                    clk,
+    input  logic                         clk,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions' disable iff reads rst_n as a plain signal, which is no
     // synchronous use in logic.
-    input  logic                    rst_n,
+    input  logic                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                    clear_i,
-    // CHOSEN TLPS
-    input  logic                    grant_valid_i,
-    input  tx_grant_t               grant_i,
-    output logic                    grant_take_o,
-    // QUEUE BEAT STREAMS
-    input  logic      [Classes-1:0] slot_valid_i,
-    input  beat_t     [Classes-1:0] slot_data_i,
-    output logic      [Classes-1:0] slot_take_o,
+    input  logic                         clear_i,
+    // CHOSEN TLPS, OLDEST FIRST
+    input  logic      [        1:0]      grant_valid_i,
+    input  tx_grant_t [        1:0]      grant_i,
+    output logic      [        1:0]      grant_take_o,   // grants taken, 0 to 2
+    // QUEUE BEAT STREAMS, NEXT TWO BEATS PER CLASS
+    input  logic      [Classes-1:0][1:0] slot_valid_i,
+    input  beat_t     [Classes-1:0][1:0] slot_data_i,
+    output logic      [Classes-1:0][1:0] slot_take_o,    // beats taken, 0 to 2
     // OUTPUT REGISTER
-    output logic                    out_valid_o,
-    input  logic                    out_ready_i,
-    output tx_out_t                 out_o
+    output logic                         out_valid_o,
+    input  logic                         out_ready_i,
+    output tx_out_t                      out_o
 );
 
   typedef logic [LaneW-1:0] lane_t;
@@ -48,28 +48,52 @@ module hnt_tx_arb_pack
   tx_out_t                    beat_out;
   logic                       cur_slot_valid;
   beat_t                      cur_beat;
+  logic                       first_slot_valid;
+  beat_t                      first_beat;
+  logic                       streaming;
+  logic                       carrying;
+  logic                       starting;
+  logic                       lane1_free;
+  tx_grant_t                  next;
+  logic                       next_valid;
+  logic                       next_behind;  // the next start takes the second beat of its class
   logic                       next_slot_valid;
   beat_t                      next_beat;
-  logic                       lane1_free;
-  logic                       merge_same_ok;
   logic                       merge;
   logic                       hole;
 
-  assign cur_slot_valid = slot_valid_i[cur_class_q];
-  assign cur_beat = slot_data_i[cur_class_q];
-  assign next_slot_valid = slot_valid_i[grant_i.cls];
-  assign next_beat = slot_data_i[grant_i.cls];
+  assign cur_slot_valid   = slot_valid_i[cur_class_q][0];
+  assign cur_beat         = slot_data_i[cur_class_q][0];
+  assign first_slot_valid = slot_valid_i[grant_i[0].cls][0];
+  assign first_beat       = slot_data_i[grant_i[0].cls][0];
 
-  // Lane 1 is free when the current TLP ends in lane 0 of this beat.
-  assign merge_same_ok = cur_valid_q && (beats_left_q == '0);
-  assign lane1_free    = merge_same_ok
-                         || (cur_valid_q && !shift_q && (beats_left_q == BeatCntW'(1))
-                             && !last_two_q && cur_slot_valid);
+  // LANE 0 SOURCE
+  assign streaming        = cur_valid_q && (beats_left_q != '0);
+  assign carrying         = cur_valid_q && (beats_left_q == '0);
+  assign starting         = !cur_valid_q && grant_valid_i[0] && first_slot_valid;
 
-  // Reads are single-lane TLPs, so they end in the beat where they start, and a start in
-  // lane 1 follows only a TLP that began in an earlier beat. At most one read ends per beat.
-  assign merge = lane1_free && grant_valid_i && next_slot_valid
-                 && (merge_same_ok || (grant_i.cls != cur_class_q));
+  // LANE 1 IS FREE WHEN THE TLP IN LANE 0 ENDS THERE
+  // Behind the current TLP the next start is the oldest grant. Behind a single-lane TLP
+  // that starts in lane 0 it is the grant after that one, so two TLPs start in the beat.
+  always_comb begin
+    if (starting) begin
+      lane1_free  = (grant_i[0].beats == BeatCntW'(1)) && !grant_i[0].last_two;
+      next        = grant_i[1];
+      next_valid  = grant_valid_i[1];
+      next_behind = (grant_i[1].cls == grant_i[0].cls);
+    end else begin
+      lane1_free  = carrying
+                    || (streaming && !shift_q && (beats_left_q == BeatCntW'(1)) && !last_two_q
+                        && cur_slot_valid);
+      next = grant_i[0];
+      next_valid = grant_valid_i[0];
+      next_behind = streaming && (grant_i[0].cls == cur_class_q);
+    end
+  end
+
+  assign next_slot_valid = slot_valid_i[next.cls][next_behind];
+  assign next_beat       = slot_data_i[next.cls][next_behind];
+  assign merge           = lane1_free && next_valid && next_slot_valid;
 
   always_comb begin
     cur_valid_d  = cur_valid_q;
@@ -82,14 +106,14 @@ module hnt_tx_arb_pack
     push         = 1'b0;
     hole         = 1'b0;
     slot_take_o  = '0;
-    grant_take_o = 1'b0;
+    grant_take_o = '0;
     beat_out     = '0;
 
-    if (cur_valid_q && (beats_left_q != '0)) begin
+    if (streaming) begin
       // STREAM THE CURRENT TLP
       push                     = cur_slot_valid;
       hole                     = !cur_slot_valid;
-      slot_take_o[cur_class_q] = cur_slot_valid && push_ready;
+      slot_take_o[cur_class_q] = 2'(cur_slot_valid && push_ready);
       beat_out.lane_class      = {cur_class_q, cur_class_q};
       beats_left_d             = beats_left_q - 1'b1;
       if (!shift_q) begin
@@ -112,7 +136,7 @@ module hnt_tx_arb_pack
           cur_valid_d        = 1'b0;
         end
       end
-    end else if (cur_valid_q) begin
+    end else if (carrying) begin
       // LAST LANE FROM THE CARRY
       push                = 1'b1;
       beat_out.data       = {{LaneW{1'b0}}, carry_q};
@@ -120,49 +144,47 @@ module hnt_tx_arb_pack
       beat_out.eop[0]     = 1'b1;
       beat_out.eop_dw[0]  = eop_dw_q;
       cur_valid_d         = 1'b0;
-    end else if (grant_valid_i && next_slot_valid) begin
+    end else if (starting) begin
       // START IN LANE 0
-      push                     = 1'b1;
-      grant_take_o             = push_ready;
-      slot_take_o[grant_i.cls] = push_ready;
-      beat_out.data            = next_beat;
-      beat_out.sop[0]          = 1'b1;
-      beat_out.lane_class      = {grant_i.cls, grant_i.cls};
-      if (grant_i.beats == BeatCntW'(1)) begin
-        beat_out.eop[grant_i.last_two]    = 1'b1;
-        beat_out.eop_dw[grant_i.last_two] = grant_i.eop_dw;
-        beat_out.read_end                 = grant_i.is_read;
-        beat_out.tag                      = grant_i.tag;
+      push                        = 1'b1;
+      grant_take_o                = 2'(push_ready);
+      slot_take_o[grant_i[0].cls] = 2'(push_ready);
+      beat_out.data               = first_beat;
+      beat_out.sop[0]             = 1'b1;
+      beat_out.lane_class         = {grant_i[0].cls, grant_i[0].cls};
+      if (grant_i[0].beats == BeatCntW'(1)) begin
+        beat_out.eop[grant_i[0].last_two]    = 1'b1;
+        beat_out.eop_dw[grant_i[0].last_two] = grant_i[0].eop_dw;
+        beat_out.read_end[0]                 = grant_i[0].is_read;
+        beat_out.tag[0]                      = grant_i[0].tag;
       end else begin
         cur_valid_d  = 1'b1;
-        cur_class_d  = grant_i.cls;
-        beats_left_d = grant_i.beats - 1'b1;
-        last_two_d   = grant_i.last_two;
-        eop_dw_d     = grant_i.eop_dw;
+        cur_class_d  = grant_i[0].cls;
+        beats_left_d = grant_i[0].beats - 1'b1;
+        last_two_d   = grant_i[0].last_two;
+        eop_dw_d     = grant_i[0].eop_dw;
         shift_d      = 1'b0;
       end
     end
 
-    // START IN LANE 1 BEHIND A TLP THAT ENDED IN LANE 0
+    // START IN LANE 1 BEHIND A TLP THAT ENDS IN LANE 0
     if (merge) begin
-      grant_take_o                 = push_ready;
-      slot_take_o[grant_i.cls]     = push_ready;
+      grant_take_o                 = grant_take_o + 2'(push_ready);
+      slot_take_o[next.cls]        = slot_take_o[next.cls] + 2'(push_ready);
       beat_out.data[DataW-1:LaneW] = next_beat[LaneW-1:0];
       beat_out.sop[1]              = 1'b1;
-      beat_out.lane_class[1]       = grant_i.cls;
-      if ((grant_i.beats == BeatCntW'(1)) && !grant_i.last_two) begin
-        beat_out.eop[1]    = 1'b1;
-        beat_out.eop_dw[1] = grant_i.eop_dw;
-        if (grant_i.is_read) begin
-          beat_out.read_end = 1'b1;
-          beat_out.tag      = grant_i.tag;
-        end
+      beat_out.lane_class[1]       = next.cls;
+      if ((next.beats == BeatCntW'(1)) && !next.last_two) begin
+        beat_out.eop[1]      = 1'b1;
+        beat_out.eop_dw[1]   = next.eop_dw;
+        beat_out.read_end[1] = next.is_read;
+        beat_out.tag[1]      = next.tag;
       end else begin
         cur_valid_d  = 1'b1;
-        cur_class_d  = grant_i.cls;
-        beats_left_d = grant_i.beats - 1'b1;
-        last_two_d   = grant_i.last_two;
-        eop_dw_d     = grant_i.eop_dw;
+        cur_class_d  = next.cls;
+        beats_left_d = next.beats - 1'b1;
+        last_two_d   = next.last_two;
+        eop_dw_d     = next.eop_dw;
         shift_d      = 1'b1;
         carry_d      = next_beat[DataW-1:LaneW];
       end
@@ -220,18 +242,26 @@ module hnt_tx_arb_pack
   take_with_push :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     (slot_take_o != '0) |-> push && push_ready);
-  take_valid_slot :
+  for (genvar c = 0; c < Classes; c++) begin : g_take
+    take_valid_slot :
+    assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+      (slot_take_o[c] == 2'd0)
+      || ((slot_take_o[c] == 2'd1) && slot_valid_i[c][0])
+      || ((slot_take_o[c] == 2'd2) && slot_valid_i[c][1]));
+  end
+  grant_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    (slot_take_o & ~slot_valid_i) == '0);
-  one_take_per_class :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    merge && !merge_same_ok |-> grant_i.cls != cur_class_q);
-  read_single_lane :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    grant_valid_i && grant_i.is_read |-> (grant_i.beats == BeatCntW'(1)) && !grant_i.last_two);
-  grant_beats :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    grant_valid_i |-> grant_i.beats != '0);
+    (grant_take_o == 2'd0) || ((grant_take_o == 2'd1) && grant_valid_i[0])
+    || ((grant_take_o == 2'd2) && grant_valid_i[1]));
+  for (genvar g = 0; g < 2; g++) begin : g_grant
+    read_single_lane :
+    assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+      grant_valid_i[g] && grant_i[g].is_read
+      |-> (grant_i[g].beats == BeatCntW'(1)) && !grant_i[g].last_two);
+    grant_beats :
+    assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+      grant_valid_i[g] |-> grant_i[g].beats != '0);
+  end
 `endif
 
 endmodule

@@ -31,8 +31,8 @@ package hnt_tx_arb_pkg;
     logic [Lanes-1:0]                 eop;
     logic [Lanes-1:0][LaneDwIdxW-1:0] eop_dw;
     tx_class_e [Lanes-1:0]            lane_class;
-    logic                             read_end;
-    tag_t                             tag;
+    logic [Lanes-1:0]                 read_end;    // a read starts and ends in the lane
+    tag_t [Lanes-1:0]                 tag;
   } tx_out_t;
 
 endpackage

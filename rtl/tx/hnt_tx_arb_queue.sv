@@ -2,13 +2,14 @@
 module hnt_tx_arb_queue
   import hnt_pkg::*;
 #(
-    parameter  int unsigned Depth   = 32,               // beats
-    parameter  int unsigned StoreDw = 16,               // DWs kept of every beat
-    parameter  int unsigned Entries = 16,               // TLPs
-    parameter  bit          DropAll = 1'b1,             // drop every unchosen TLP on function reset
-    localparam int unsigned Aw      = $clog2(Depth),
-    localparam int unsigned Ew      = $clog2(Entries),
-    localparam int unsigned StoreW  = StoreDw * DwW
+    parameter int unsigned Depth = 32,  // beats
+    parameter int unsigned StoreDw = 16,  // DWs kept of every beat
+    parameter int unsigned Entries = 16,  // TLPs
+    parameter bit DropAll = 1'b1,  // drop every unchosen TLP on function reset
+    parameter int unsigned ReadPorts = 1,  // beats read per cycle, 1 or 2
+    localparam int unsigned Aw = $clog2(Depth),
+    localparam int unsigned Ew = $clog2(Entries),
+    localparam int unsigned StoreW = StoreDw * DwW
 ) (
     input  logic                      clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -33,28 +34,36 @@ module hnt_tx_arb_queue
     output hnt_tx_meta_t              head_meta_o,
     output logic         [TxSeqW-1:0] head_seq_o,
     output logic                      head_met_o,
+    // SECOND HEAD
+    output logic                      second_whole_o,
+    output hnt_tx_meta_t              second_meta_o,
+    output logic                      second_met_o,
     input  logic                      pop_i,
+    input  logic                      pop_two_i,       // the second head leaves with the head
     output logic         [      Ew:0] count_o,
     output logic         [      Ew:0] dropped_o,
     output logic                      empty_o,
     // BEAT STREAM
-    output logic                      beat_valid_o,
-    output beat_t                     beat_data_o,
-    input  logic                      beat_take_i
+    output logic         [       1:0] beat_valid_o,    // the next two beats
+    output beat_t        [       1:0] beat_data_o,
+    input  logic         [       1:0] beat_take_i      // beats taken, 0 to 2
 );
 
   typedef logic [Aw:0] ptr_t;
   typedef logic [Ew:0] eptr_t;
 
   // ENTRY STORE
-  hnt_tx_meta_t               entry_meta                                       [Entries];
-  logic         [ TxSeqW-1:0] entry_seq                                        [Entries];
-  ptr_t                       entry_start                                      [Entries];
+  hnt_tx_meta_t               entry_meta                                             [Entries];
+  logic         [ TxSeqW-1:0] entry_seq                                              [Entries];
+  ptr_t                       entry_start                                            [Entries];
   logic         [Entries-1:0] entry_met_q;
   hnt_tx_meta_t               head_meta_q;
   logic                       any_q;  // count is not zero
   logic                       whole_q;  // head entry fully written
   logic         [ TxSeqW-1:0] head_seq_q;
+  hnt_tx_meta_t               second_meta_q;
+  logic                       second_whole_q;  // entry behind the head fully written
+  logic         [ TxSeqW-1:0] second_seq_q;
 
   eptr_t                      head_q;
   eptr_t                      tail_q;
@@ -68,20 +77,18 @@ module hnt_tx_arb_queue
   ptr_t                       wr_q;
   ptr_t                       rd_q;  // next beat read from the RAM
   ptr_t                       cons_q;  // beat held in the stream slot
-  logic                       fresh_q;  // RAM read data is the slot this cycle
-  logic                       hold_valid_q;
-  logic         [ StoreW-1:0] hold_q;
-  logic         [ StoreW-1:0] ram_rdata;
+  logic         [        1:0] fresh_q;  // beats read in the last cycle
+  logic         [        1:0] hold_count_q;  // beats kept in the hold registers
+  logic         [ StoreW-1:0] hold_q                                                 [      2];
 
   logic                       beats_full;
   logic                       entries_full;
   logic                       push_beat;
   logic                       push_entry;
   logic                       end_entry;
-  logic                       issue_read;
   logic                       drop_now;
   ptr_t                       drop_to;
-  logic                       flush_slot;
+  logic                       trim;
 
   assign count = tail_q - head_q;
   assign head_idx = head_q[Ew-1:0];
@@ -113,17 +120,16 @@ module hnt_tx_arb_queue
     end
   end
 
-  // The slot holds a dropped beat only when every beat before the drop point was taken.
-  assign flush_slot   = drop_now && (cons_q == drop_to);
-
   // HEAD
-  assign head_any_o   = any_q;
-  assign head_whole_o = whole_q;
-  assign head_meta_o  = head_meta_q;
-  assign head_seq_o   = head_seq_q;
-  assign count_o      = count;
-  assign dropped_o    = !drop_now ? '0 : (DropAll ? count : eptr_t'(1));
-  assign empty_o      = (count == '0) && (wr_q == cons_q);
+  assign head_any_o     = any_q;
+  assign head_whole_o   = whole_q;
+  assign head_meta_o    = head_meta_q;
+  assign head_seq_o     = head_seq_q;
+  assign second_whole_o = second_whole_q;
+  assign second_meta_o  = second_meta_q;
+  assign count_o        = count;
+  assign dropped_o      = !drop_now ? '0 : (DropAll ? count : eptr_t'(1));
+  assign empty_o        = (count == '0) && (wr_q == cons_q);
 
   function automatic logic seq_reached(logic [TxSeqW-1:0] mark, logic [TxSeqW-1:0] seq);
     logic [TxSeqW-1:0] diff;
@@ -131,7 +137,16 @@ module hnt_tx_arb_queue
     return !diff[TxSeqW-1];
   endfunction
 
+  // ORDER FLAGS
+  // The marks are the oldest unchosen posted TLPs of this cycle, and an entry is met from
+  // the next cycle on. Every flag the next heads can take is formed ahead of the pop, which
+  // only selects, so the order check of the choice starts from flops. A mark one cycle old
+  // is never ahead of the present one, so it can only hold a TLP back for a cycle.
   logic [Entries-1:0] met_now;
+  logic               met_in;
+  logic               head_met_q;
+  logic               second_met_q;
+  logic [     Ew-1:0] second_idx;
 
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
@@ -140,18 +155,19 @@ module hnt_tx_arb_queue
     end
   end
 
-  logic head_reached;
-
-  assign head_reached = seq_reached(mark_a_i, head_seq_q) && seq_reached(mark_b_i, head_seq_q);
-  assign head_met_o   = entry_met_q[head_idx] || head_reached;
+  assign met_in       = seq_reached(mark_a_i, in_seq_i) && seq_reached(mark_b_i, in_seq_i);
+  assign second_idx   = head_idx + 1'b1;
+  assign head_met_o   = head_met_q;
+  assign second_met_o = second_met_q;
 
   // HEAD FLAGS
-  // Both outcomes of a pop are formed from early signals, and the pop only selects one.
+  // Every outcome of a pop is formed from early signals, and the pop only selects one.
   eptr_t count_keep;
-  eptr_t count_pop;
+  eptr_t count_left;
   logic  partial_d;
   logic  any_d;
   logic  whole_d;
+  logic  second_whole_d;
 
   always_comb begin
     if (drop_now) begin
@@ -161,49 +177,92 @@ module hnt_tx_arb_queue
       count_keep = count + eptr_t'(push_entry);
       partial_d  = (push_entry && !in_beat_i.eop) || (partial_q && !end_entry);
     end
-    count_pop = count_keep - 1'b1;
-    any_d     = pop_i ? (count_pop != '0) : (count_keep != '0);
-    whole_d   = pop_i ? (count_pop > eptr_t'(partial_d)) : (count_keep > eptr_t'(partial_d));
+    count_left     = count_keep - eptr_t'(pop_i) - eptr_t'(pop_two_i);
+    any_d          = (count_left != '0);
+    whole_d        = (count_left > eptr_t'(partial_d));
+    second_whole_d = (count_left > (eptr_t'(partial_d) + eptr_t'(1)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      any_q   <= 1'b0;
-      whole_q <= 1'b0;
+      any_q          <= 1'b0;
+      whole_q        <= 1'b0;
+      second_whole_q <= 1'b0;
     end else if (clear_i || (DropAll && drop_now)) begin
-      any_q   <= 1'b0;
-      whole_q <= 1'b0;
+      any_q          <= 1'b0;
+      whole_q        <= 1'b0;
+      second_whole_q <= 1'b0;
     end else begin
-      any_q   <= any_d;
-      whole_q <= whole_d;
+      any_q          <= any_d;
+      whole_q        <= whole_d;
+      second_whole_q <= second_whole_d;
     end
   end
 
-  // HEAD REGISTER
-  // The head entry is kept in flops so the choice starts from a register. A pop loads the
-  // entry behind the head, taken from the input when it is written in the same cycle.
-  logic         [    Ew-1:0] after_idx;
-  hnt_tx_meta_t              after_meta;
-  logic         [TxSeqW-1:0] after_seq;
-  logic                      after_written;
-  logic                      head_written;
+  // HEAD REGISTERS
+  // The two oldest entries are kept in flops so the choice starts from registers. A pop
+  // loads the entries behind them, taken from the input when it is written in that cycle.
+  hnt_tx_meta_t [3:0]             ahead_meta;
+  logic         [3:0][TxSeqW-1:0] ahead_seq;
+  logic         [3:0]             ahead_met;
 
-  assign after_idx     = head_idx + 1'b1;
-  assign after_written = push_entry && (tail_idx == after_idx);
-  assign head_written  = push_entry && (count == '0);
-  assign after_meta    = after_written ? in_meta_i : entry_meta[after_idx];
-  assign after_seq     = after_written ? in_seq_i : entry_seq[after_idx];
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      logic [Ew-1:0] idx;
+      idx = head_idx + Ew'(k);
+      if (push_entry && (tail_idx == idx)) begin
+        ahead_meta[k] = in_meta_i;
+        ahead_seq[k]  = in_seq_i;
+        ahead_met[k]  = met_in;
+      end else begin
+        ahead_meta[k] = entry_meta[idx];
+        ahead_seq[k]  = entry_seq[idx];
+        ahead_met[k]  = met_now[idx];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_meta_q <= '0;
-      head_seq_q  <= '0;
+      head_met_q   <= 1'b0;
+      second_met_q <= 1'b0;
+    end else if (pop_two_i) begin
+      head_met_q   <= ahead_met[2];
+      second_met_q <= ahead_met[3];
     end else if (pop_i) begin
-      head_meta_q <= after_meta;
-      head_seq_q  <= after_seq;
-    end else if (head_written) begin
-      head_meta_q <= in_meta_i;
-      head_seq_q  <= in_seq_i;
+      head_met_q   <= ahead_met[1];
+      second_met_q <= ahead_met[2];
+    end else begin
+      head_met_q   <= ahead_met[0];
+      second_met_q <= ahead_met[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_meta_q   <= '0;
+      head_seq_q    <= '0;
+      second_meta_q <= '0;
+      second_seq_q  <= '0;
+    end else if (pop_two_i) begin
+      head_meta_q   <= ahead_meta[2];
+      head_seq_q    <= ahead_seq[2];
+      second_meta_q <= ahead_meta[3];
+      second_seq_q  <= ahead_seq[3];
+    end else if (pop_i) begin
+      head_meta_q   <= ahead_meta[1];
+      head_seq_q    <= ahead_seq[1];
+      second_meta_q <= ahead_meta[2];
+      second_seq_q  <= ahead_seq[2];
+    end else begin
+      if (push_entry && (count == '0)) begin
+        head_meta_q <= ahead_meta[0];
+        head_seq_q  <= ahead_seq[0];
+      end
+      if (push_entry && (count == eptr_t'(1))) begin
+        second_meta_q <= ahead_meta[1];
+        second_seq_q  <= ahead_seq[1];
+      end
     end
   end
 
@@ -221,9 +280,7 @@ module hnt_tx_arb_queue
       entry_met_q <= '0;
     end else begin
       entry_met_q <= met_now;
-      if (pop_i) begin
-        head_q <= head_q + 1'b1;
-      end
+      head_q      <= head_q + eptr_t'(pop_i) + eptr_t'(pop_two_i);
       if (drop_now) begin
         partial_q <= 1'b0;
         if (DropAll) begin
@@ -234,7 +291,7 @@ module hnt_tx_arb_queue
       end else begin
         if (push_entry) begin
           tail_q                <= tail_q + 1'b1;
-          entry_met_q[tail_idx] <= 1'b0;
+          entry_met_q[tail_idx] <= met_in;
         end
         if (push_entry && !in_beat_i.eop) begin
           partial_q <= 1'b1;
@@ -254,42 +311,90 @@ module hnt_tx_arb_queue
   end
 
   // BEAT RAM
-  hnt_ram_1r1w #(
-      .Depth(Depth),
-      .Width(StoreW)
-  ) u_ram (
-      .clk    (clk),
-      .we_i   (push_beat),
-      .waddr_i(wr_q[Aw-1:0]),
-      .wdata_i(in_beat_i.data[StoreW-1:0]),
-      .re_i   (issue_read),
-      .raddr_i(rd_q[Aw-1:0]),
-      .rdata_o(ram_rdata)
-  );
+  // With two read ports the RAM is kept twice, so two beats of one class can be read in a
+  // cycle, and two TLPs of one class can start in every beat.
+  logic [ReadPorts-1:0]             port_read;
+  logic [ReadPorts-1:0][StoreW-1:0] port_rdata;
 
-  // STREAM SLOT
-  assign beat_valid_o = fresh_q || hold_valid_q;
-  always_comb begin
-    beat_data_o             = '0;
-    beat_data_o[StoreW-1:0] = fresh_q ? ram_rdata : hold_q;
+  for (genvar port = 0; port < ReadPorts; port++) begin : g_port
+    hnt_ram_1r1w #(
+        .Depth(Depth),
+        .Width(StoreW)
+    ) u_ram (
+        .clk    (clk),
+        .we_i   (push_beat),
+        .waddr_i(wr_q[Aw-1:0]),
+        .wdata_i(in_beat_i.data[StoreW-1:0]),
+        .re_i   (port_read[port]),
+        .raddr_i(rd_q[Aw-1:0] + Aw'(port)),
+        .rdata_o(port_rdata[port])
+    );
   end
-  // Reads stop at the drop point in the cycle of a drop, also when the slot empties then.
-  assign issue_read   = !clear_i && !flush_slot && (rd_q != (drop_now ? drop_to : wr_q))
-                        && (!beat_valid_o || beat_take_i);
+
+  // STREAM SLOTS
+  // The next two beats are shown from the hold registers and the beats read in the last
+  // cycle. Reads run ahead until two beats wait.
+  logic [       1:0] occupied;
+  logic [       1:0] left_after;
+  ptr_t              cons_next;
+  ptr_t              room_to_drop;
+  ptr_t              readable;
+  logic [       1:0] kept;
+  logic [       1:0] reads;
+  logic [StoreW-1:0] fresh        [2];
+  logic [StoreW-1:0] view         [2];
+
+  assign fresh[0] = port_rdata[0];
+  assign fresh[1] = port_rdata[ReadPorts-1];
+  assign occupied = hold_count_q + fresh_q;
+  assign view[0] = (hold_count_q != '0) ? hold_q[0] : fresh[0];
+  assign view[1]  = (hold_count_q == 2'd2) ? hold_q[1] : ((hold_count_q == 2'd1) ? fresh[0] : fresh[1]);
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      beat_valid_o[k]            = (occupied > 2'(k));
+      beat_data_o[k]             = '0;
+      beat_data_o[k][StoreW-1:0] = view[k];
+    end
+  end
+
+  // A drop cuts the waiting beats at the drop point, and reads stop there.
+  assign cons_next    = cons_q + ptr_t'(beat_take_i);
+  assign left_after   = occupied - beat_take_i;
+  assign room_to_drop = drop_to - cons_next;
+  assign trim         = drop_now && (room_to_drop < ptr_t'(left_after));
+  assign kept         = trim ? 2'(room_to_drop) : left_after;
+  assign readable     = (drop_now ? drop_to : wr_q) - rd_q;
+
+  always_comb begin
+    reads = 2'd2 - left_after;
+    if (reads > 2'(ReadPorts)) begin
+      reads = 2'(ReadPorts);
+    end
+    if (ptr_t'(reads) > readable) begin
+      reads = 2'(readable);
+    end
+    if (clear_i || trim) begin
+      reads = '0;
+    end
+    for (int unsigned port = 0; port < ReadPorts; port++) begin
+      port_read[port] = (reads > 2'(port));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_q         <= '0;
       rd_q         <= '0;
       cons_q       <= '0;
-      fresh_q      <= 1'b0;
-      hold_valid_q <= 1'b0;
+      fresh_q      <= '0;
+      hold_count_q <= '0;
     end else if (clear_i) begin
       wr_q         <= '0;
       rd_q         <= '0;
       cons_q       <= '0;
-      fresh_q      <= 1'b0;
-      hold_valid_q <= 1'b0;
+      fresh_q      <= '0;
+      hold_count_q <= '0;
     end else begin
       if (drop_now) begin
         wr_q <= drop_to;
@@ -297,31 +402,23 @@ module hnt_tx_arb_queue
         wr_q <= wr_q + 1'b1;
       end
 
-      if (beat_take_i) begin
-        cons_q <= cons_q + 1'b1;
-      end
-
-      if (flush_slot) begin
-        rd_q         <= cons_q;
-        fresh_q      <= 1'b0;
-        hold_valid_q <= 1'b0;
+      cons_q       <= cons_next;
+      fresh_q      <= reads;
+      hold_count_q <= kept;
+      if (trim) begin
+        rd_q <= cons_next + ptr_t'(kept);
       end else begin
-        if (issue_read) begin
-          rd_q <= rd_q + 1'b1;
-        end
-        fresh_q <= issue_read;
-        if (beat_take_i) begin
-          hold_valid_q <= 1'b0;
-        end else if (fresh_q) begin
-          hold_valid_q <= 1'b1;
-        end
+        rd_q <= rd_q + ptr_t'(reads);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fresh_q && !beat_take_i) begin
-      hold_q <= ram_rdata;
+    if (beat_take_i == 2'd1) begin
+      hold_q[0] <= view[1];
+    end else if (beat_take_i == 2'd0) begin
+      hold_q[0] <= view[0];
+      hold_q[1] <= view[1];
     end
   end
 
@@ -339,16 +436,23 @@ module hnt_tx_arb_queue
   pop_whole :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     pop_i |-> head_whole_o && !(DropAll && drop_i));
+  pop_two_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    pop_two_i |-> pop_i && second_whole_o);
   take_valid :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    beat_take_i |-> beat_valid_o && !flush_slot);
+    (beat_take_i <= occupied) && (beat_take_i != 2'd3));
+  take_before_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    drop_now |-> (drop_to - cons_q) >= ptr_t'(beat_take_i));
   take_written :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i) beat_take_i |-> (cons_q != wr_q));
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    (wr_q - cons_q) >= ptr_t'(beat_take_i));
   beats_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_q - cons_q) <= ptr_t'(Depth));
   slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_q == cons_q + ptr_t'(fresh_q || hold_valid_q));
+    (rd_q == cons_q + ptr_t'(occupied)) && (occupied <= 2'd2));
   entries_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) count <= eptr_t'(Entries));
   head_flags_kept :
@@ -357,6 +461,17 @@ module hnt_tx_arb_queue
   head_meta_kept :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     head_any_o |-> (head_meta_q == entry_meta[head_idx]) && (head_seq_q == entry_seq[head_idx]));
+  met_flags_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    ((count == '0) || (head_met_q == entry_met_q[head_idx]))
+    && ((count < eptr_t'(2)) || (second_met_q == entry_met_q[second_idx])));
+  second_flags_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    second_whole_q == (count > (eptr_t'(partial_q) + eptr_t'(1))));
+  second_meta_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    (count > eptr_t'(1)) |-> (second_meta_q == entry_meta[second_idx])
+                             && (second_seq_q == entry_seq[second_idx]));
 `endif
 
 endmodule

@@ -367,6 +367,10 @@ module tb_hnt_tx_arb;
   longint                  last_eop_cycle;
   longint                  payload_bytes;
   int                      lane1_starts;
+  int                      held_pairs;  // beats with two starts held by tx_wait
+  int                      pair_seen         [Classes] [Classes];  // lane 0 class, lane 1 class
+  longint                  starts_total;
+  longint                  beats_total;
   int                      sent_count;
   bit                      fn_reset_seen;
   bit                      idle_seen;
@@ -429,7 +433,7 @@ module tb_hnt_tx_arb;
     if (first_sop_cycle < 0) first_sop_cycle = cycle;
   endfunction
 
-  function automatic void end_tlp(Tlp t, ref bit read_ended, ref tag_t read_tag);
+  function automatic void end_tlp(Tlp t, ref tag_t read_tags[$]);
     if (open_dws.size() != t.dw) begin
       fail($sformatf("TLP %0d has %0d DWs on the link, %0d queued", t.id, open_dws.size(), t.dw));
     end else begin
@@ -445,11 +449,7 @@ module tb_hnt_tx_arb;
     sent_count++;
     last_eop_cycle = cycle;
     payload_bytes += 4 * (t.dw - ((t.cls == ClsCpl) ? 3 : 4));
-    if (t.is_read) begin
-      if (read_ended) fail("two reads ended in one beat");
-      read_ended = 1'b1;
-      read_tag   = t.tag;
-    end
+    if (t.is_read) read_tags.push_back(t.tag);
     last_progress = cycle;
   endfunction
 
@@ -478,10 +478,10 @@ module tb_hnt_tx_arb;
         end
       end
     end else begin
-      bit   read_ended;
-      tag_t read_tag;
-      read_ended = 1'b0;
-      read_tag   = '0;
+      tag_t read_tags[$];
+      int   beat_starts;
+      read_tags.delete();
+      beat_starts = 0;
 
       // drain: done may only show once every marked TLP has ended
       if (drain_open && drain_done && !marked_all_done()) begin
@@ -503,8 +503,16 @@ module tb_hnt_tx_arb;
       hold_eop_dw = tx_eop_dw;
       if (open_tlp != null && !tx_valid) fail("idle beat inside a TLP");
 
+      if (tx_valid && tx_wait && tx_sop == 2'b11) held_pairs++;
       if (tx_valid && !tx_wait) begin
         if (tx_sop[1]) lane1_starts++;
+        if (tx_sop == 2'b11) begin
+          Tlp a;
+          Tlp b;
+          a = find_tlp(tx_data[31:0]);
+          b = find_tlp(tx_data[256+:32]);
+          if (a != null && b != null) pair_seen[a.cls][b.cls]++;
+        end
         for (int l = 0; l < Lanes; l++) begin
           int last;
           if (tx_sop[l]) begin
@@ -519,6 +527,7 @@ module tb_hnt_tx_arb;
             open_tlp = t;
             open_dws.delete();
             start_tlp(t);
+            beat_starts++;
           end
           if (open_tlp == null) begin
             if (tx_eop[l]) fail($sformatf("end in lane %0d outside a TLP", l));
@@ -527,15 +536,24 @@ module tb_hnt_tx_arb;
           last = tx_eop[l] ? int'(tx_eop_dw[l]) : 7;
           for (int d = 0; d <= last; d++) open_dws.push_back(tx_data[256*l+32*d+:32]);
           if (tx_eop[l]) begin
-            end_tlp(open_tlp, read_ended, read_tag);
+            end_tlp(open_tlp, read_tags);
             open_tlp = null;
           end
         end
       end
-      if (rd_sent_valid[0] !== read_ended)
-        fail($sformatf("rd_sent_valid %b, expected %b", rd_sent_valid[0], read_ended));
-      if (rd_sent_valid[1] !== 1'b0) fail("second sent report without a second read");
-      if (read_ended && rd_sent_tag[0] !== read_tag) fail("rd_sent_tag mismatch");
+      // sent reports, slot 0 the older read of the beat
+      if (tx_valid && !tx_wait) begin
+        starts_total += beat_starts;
+        beats_total++;
+      end
+      for (int k = 0; k < Lanes; k++) begin
+        if (rd_sent_valid[k] !== (read_tags.size() > k)) begin
+          fail($sformatf("rd_sent_valid[%0d] %b with %0d reads ended", k, rd_sent_valid[k],
+                         read_tags.size()));
+        end else if (read_tags.size() > k && rd_sent_tag[k] !== read_tags[k]) begin
+          fail($sformatf("rd_sent_tag[%0d] %0d, expected %0d", k, rd_sent_tag[k], read_tags[k]));
+        end
+      end
 
       // credit updates seen at this edge apply to later starts
       if (fc_limit_valid) apply_update(fc_limit);
@@ -619,6 +637,9 @@ module tb_hnt_tx_arb;
       end
       // a link reset abandons the drain, so done may rise before the open TLP ends
       drain_open = 1'b0;
+    held_pairs = 0;
+    starts_total = 0;
+    beats_total = 0;
       init_seen = 1'b0;
       for (int t = 0; t < Types; t++) begin
         lim_h[t]  = 0;
@@ -980,6 +1001,84 @@ module tb_hnt_tx_arb;
     if (lane1_starts == 0) fail("no TLP started in lane 1");
   endtask
 
+  // Reads and short TLPs queued while no credit limit is known start two per beat once the
+  // limits arrive. The header limit of the last step lets exactly three reads go.
+  task automatic run_pairs();
+    int  kinds;
+    kinds = 5;
+    gap_pct = 0;
+    for (int kind = 0; kind < kinds; kind++) begin
+      int  first;
+      int  second;
+      int  seen;
+      longint starts0;
+      longint beats0;
+      real per_beat;
+      string name;
+      pulse_link_reset(3);
+      foreach (pair_seen[a, b]) pair_seen[a][b] = 0;
+      case (kind)
+        0: begin
+          name = "np_np";
+          first = ClsNp;
+          second = ClsNp;
+          for (int i = 0; i < 8; i++) queue_tlp(ClsNp, rand_range(3, 4), 1'b0);
+        end
+        1: begin
+          name = "cpl_cpl";
+          first = ClsCpl;
+          second = ClsCpl;
+          for (int i = 0; i < 14; i++) queue_tlp(ClsCpl, 4, 1'b0);
+        end
+        2: begin
+          name = "msg_np";
+          first = ClsMsg;
+          second = ClsNp;
+          // reads stamped ahead of the messages, so neither waits for the other
+          for (int i = 0; i < 6; i++) queue_tlp(ClsNp, 4, 1'b0);
+          while (class_left(ClsNp) != 0 && !all_tlps[$].queued) @(posedge clk);
+          for (int i = 0; i < 4; i++) queue_tlp(ClsMsg, rand_range(4, 5), 1'b0);
+        end
+        3: begin
+          name = "np_cpl";
+          first = ClsNp;
+          second = ClsCpl;
+          for (int i = 0; i < 8; i++) begin
+            queue_tlp(ClsNp, 4, 1'b0);
+            queue_tlp(ClsCpl, rand_range(3, 8), ($urandom_range(1) == 0));
+          end
+        end
+        default: begin
+          name = "np_exact";
+          first = ClsNp;
+          second = ClsNp;
+          for (int i = 0; i < 8; i++) queue_tlp(ClsNp, 4, 1'b0);
+        end
+      endcase
+      // every TLP stored whole before the limits come
+      repeat (60) @(posedge clk);
+      starts0 = starts_total;
+      beats0  = beats_total;
+      if (kind == kinds - 1) send_fc(100, 2000, 3, 0, 100, 2000);
+      else send_fc(100, 2000, 100, 0, 100, 2000);
+      repeat (60) @(posedge clk);
+      per_beat = real'(starts_total - starts0) / real'(beats_total - beats0);
+      seen = pair_seen[first][second] + pair_seen[second][first];
+      $display("FIGURE tx_arb_pair_%s two_start_beats %0d short_tlps_per_beat %0.2f", name, seen,
+               per_beat);
+      if (seen == 0) fail($sformatf("no beat with two starts for pair %s", name));
+      if (kind == kinds - 1) begin
+        if (class_left(ClsNp) != 5) fail($sformatf("%0d reads left, 5 expected", class_left(ClsNp)));
+        grant_more(10, 0);
+      end else if (wait_pct == 0 && per_beat < 1.5) begin
+        fail($sformatf("short TLPs per beat %0.2f while queued", per_beat));
+      end
+      wait_drained(2000);
+    end
+    if (wait_pct != 0 && held_pairs == 0) fail("no beat with two starts met tx_wait");
+    $display("FIGURE tx_arb_held_two_start_beats %0d", held_pairs);
+  endtask
+
   // MAIN
   initial begin
     int per_class;
@@ -1006,6 +1105,7 @@ module tb_hnt_tx_arb;
       "credit": run_credit();
       "reset":  run_reset();
       "perf":   run_perf();
+      "pairs":  run_pairs();
       default:  fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
