@@ -7,10 +7,10 @@
 
   int unsigned     rv_two_start_beats;  // transferred beats with a start in each lane
   int unsigned     rv_two_read_beats;  // the same with a read TLP in lane 1
+  bit              rv_drop_lane1;  // host never answers the lane 1 read of the next two-read beat
   int unsigned     rv_rsp_last;  // target responses with last transferred
   longint unsigned rv_hold_addr[$];  // host holds back completions of reads at these addresses
   longint unsigned rv_drop_addr[$];  // host never answers reads at these addresses
-  bit              rv_drop_lane1;  // host never answers the lane 1 read of the next two-start beat
   int              rv_lane1_tag = -1;
   int unsigned     rv_dropped;
   tb_tlp           rv_dropped_tlp[$];
@@ -44,7 +44,8 @@
         rv_two_start_beats++;
         if (rv_is_read_dw0(tx_data[32*8+:32])) begin
           rv_two_read_beats++;
-          if (rv_drop_lane1 && rv_lane1_tag < 0) rv_lane1_tag = int'(tx_data[32*9+16+:8]);
+          if (rv_drop_lane1 && rv_lane1_tag < 0 && rv_is_read_dw0(tx_data[31:0]))
+            rv_lane1_tag = int'(tx_data[32*9+16+:8]);
         end
       end
       if (rv_win_left != 0) begin
@@ -522,7 +523,8 @@
     $display("%0d read TLPs and %0d BAR read completions held behind the withheld credits",
              32 - (rm.n_rd_tlps - reads_seen), host_req_busy);
 
-    // Release: the backlog leaves, and the host drops the lane 1 read of the first two-start beat
+    // Release: the backlog leaves, and the host drops the lane 1 read of the first beat that
+    // starts two reads
     rv_win_left = queued;
     rv_win_beats = 0;
     rv_win_starts = 0;
