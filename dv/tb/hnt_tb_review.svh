@@ -307,10 +307,12 @@
   task automatic test_ab2_msg_after_write(int unsigned len);
     int unsigned exercised;
     int unsigned rounds;
+    longint min_gap;
     int mark;
     hnt_msg_t m;
     rounds = 8;
     exercised = 0;
+    min_gap = 1_000_000;
 
     // Message taken in the cycle after the write's last beat
     for (int r = 0; r < rounds; r++) begin
@@ -352,6 +354,7 @@
         tb_fail("the message was never taken");
         return;
       end
+      if (accept_edge - last_edge < min_gap) min_gap = accept_edge - last_edge;
       if (accept_edge == last_edge + 1) exercised++;
       else $display("round %0d: message taken %0d cycles after the last write beat", r,
                     accept_edge - last_edge);
@@ -369,7 +372,9 @@
     end
     $display("%0d of %0d messages taken exactly one cycle after the write's last beat", exercised,
              rounds);
-    if (exercised == 0) tb_fail("no message was taken in the cycle after a write's last beat");
+    if (exercised == 0)
+      tb_fail($sformatf("case not reached: no message was taken in the cycle after a write's last beat (nearest %0d cycles)",
+                        min_gap));
 
     // Message taken after the write request and before its first data beat
     for (int r = 0; r < 4; r++) begin
