@@ -18,6 +18,7 @@ package hnt_ref_pkg;
     longint           stop_cycle;
     bit               must_abort;  // accepted while BME was low
     bit               none_if_aborted;  // an abort leaves this request without TLPs
+    bit               abort_allowed;  // open while BME was cleared, so it may end aborted
     int unsigned      tlps;
 
     function automatic longint unsigned req_end();
@@ -37,6 +38,8 @@ package hnt_ref_pkg;
     longint unsigned  tlp_end[$];
     int unsigned      posted_need[longint unsigned];  // per chunk, posted requests to hand on first
     bit               unsent_ok;  // an abort may leave TLPs unsent
+    bit               must_abort;  // accepted while BME was low
+    bit               sent_flagged;
     bit               err_seen;
 
     function automatic longint unsigned req_end();
@@ -77,6 +80,7 @@ package hnt_ref_pkg;
 
     // DMA STATE
     ref_wr           wr_list[$];
+    ref_wr           wr_all[$];  // every write taken, for the end-to-end memory check
     longint unsigned wr_accepted;  // global write bytes accepted on the data port
     int unsigned     wr_complete;  // requests whose TLPs have all been seen, a prefix
     int unsigned     wr_done_ok;  // done responses without abort
@@ -90,13 +94,18 @@ package hnt_ref_pkg;
     ref_tgt      tgt_np_exp[$];
     ref_msg      msg_rx_exp[$];
     hnt_msg_t    msg_tx_exp[$];
+    longint unsigned msg_tx_before[$];  // write bytes accepted before each message
+    longint unsigned msg_tx_after[$];  // and up to the end of its own cycle
     int unsigned msg_tx_mark[$];  // write requests done before each message was taken
+    bit          msg_order_strict;  // messages checked against write TLPs, not done responses
+    bit          bme_low_strict;  // reads taken while BME is low must be aborted
     int unsigned posted_sent;  // host posted requests that must reach the application
     int unsigned posted_done;  // handed to the target or to msg_rx
 
     // ERROR ACCOUNTING
     int unsigned err_expected[NumErrTypes];
     int unsigned err_seen[NumErrTypes];
+    int unsigned err_slack[NumErrTypes];  // expected errors whose TLP a reset may have dropped
 
     // COUNTS
     int unsigned errors;
@@ -139,6 +148,12 @@ package hnt_ref_pkg;
 
       // A clear may cut an open write after some of its TLPs
       if (!c.bme) foreach (wr_list[i]) if (!wr_list[i].must_abort) wr_list[i].none_if_aborted = 0;
+
+      // Requests open at a clear may end aborted
+      if (!c.bme) begin
+        foreach (wr_list[i]) if (!wr_list[i].done_seen) wr_list[i].abort_allowed = 1;
+        foreach (rd_stream[s, i]) rd_stream[s][i].unsent_ok = 1;
+      end
     endfunction
 
     function automatic void cfg_acked(hnt_cfg_t c, longint cycle);
@@ -199,9 +214,11 @@ package hnt_ref_pkg;
         w.must_abort = !acked_now;
       end
       w.none_if_aborted = !cfg_now.bme || acked_now;
+      w.abort_allowed = !cfg_now.bme || acked_now || (pend && !cfg_new.bme);
       w.global_base = wr_total;
       wr_total += r.len;
       wr_list.push_back(w);
+      wr_all.push_back(w);
     endfunction
 
     function automatic void on_wr_data(beat_t d, bit last);
@@ -231,7 +248,8 @@ package hnt_ref_pkg;
           n_wr_done++;
           if (d.id != w.req.id) fail($sformatf("done id %0d, expected %0d", d.id, w.req.id));
           if (d.aborted) begin
-            if (!abort_ok) fail($sformatf("write id %0d aborted with BME set", w.req.id));
+            if (!abort_ok && !w.abort_allowed)
+              fail($sformatf("write id %0d aborted with BME set", w.req.id));
             w.aborted = 1;
           end else if (w.must_abort) begin
             fail($sformatf("write id %0d accepted while BME was low but not aborted", w.req.id));
@@ -360,6 +378,13 @@ package hnt_ref_pkg;
         return;
       end
 
+      // A write TLP whose first byte came after a message was taken follows the message
+      if (msg_tx_after.size() != 0 && !t.attr[1] && !loose &&
+          w.global_base + (start - w.req.addr) >= msg_tx_after[0])
+        fail($sformatf("write id %0d TLP at %h (write byte %0d) passed message %h taken after %0d write bytes",
+                       w.req.id, start, w.global_base + (start - w.req.addr),
+                       msg_tx_exp[0].code, msg_tx_after[0]));
+
       // Header fields
       if (t.four_dw() != (t.addr >= 64'h1_0000_0000))
         fail($sformatf("write TLP header size wrong for address %h", t.addr));
@@ -396,7 +421,18 @@ package hnt_ref_pkg;
       if (stop == w.req_end()) wr_complete++;
     endfunction
 
-    // Global write position on the link, for read ordering
+    // Largest MPS a TLP being formed may have been split at
+    function automatic longint unsigned mps_widest();
+      longint unsigned m;
+      m = size_of(cfg_now.mps, 512);
+      if (pend && size_of(cfg_new.mps, 512) > m) m = size_of(cfg_new.mps, 512);
+      if (size_of(cfg_old.mps, 512) > m) m = size_of(cfg_old.mps, 512);
+      return m;
+    endfunction
+
+    // Global write position on the link, for read and message ordering. The next TLP is
+    // owed when its last byte was accepted under the widest split it may have, so an MPS
+    // change never makes a TLP look owed that the block could not yet have formed.
     function automatic bit write_owed(longint unsigned mark, output string why);
       foreach (wr_list[i]) begin
         ref_wr w = wr_list[i];
@@ -404,13 +440,12 @@ package hnt_ref_pkg;
         begin
           longint unsigned m;
           longint unsigned bound;
-          m = size_of(cfg_now.mps, 512);
-          if (pend && size_of(cfg_new.mps, 512) < m) m = size_of(cfg_new.mps, 512);
+          m = mps_widest();
           bound = (w.cursor / m + 1) * m;
           if (bound > w.req_end()) bound = w.req_end();
           if (w.global_base + (bound - w.req.addr) <= mark) begin
-            why = $sformatf("write id %0d TLP at %h (data accepted) not yet sent", w.req.id,
-                            w.cursor);
+            why = $sformatf("write id %0d TLP at %h (ends at write byte %0d, %0d taken) not yet sent",
+                            w.req.id, w.cursor, w.global_base + (bound - w.req.addr), mark);
             return 1;
           end
           return 0;
@@ -422,13 +457,18 @@ package hnt_ref_pkg;
     // ------------------------------------------------------------------
     // DMA READS
 
-    function automatic void on_rd_req(hnt_dma_rd_req_t r);
+    function automatic void on_rd_req(hnt_dma_rd_req_t r, longint cycle = -1);
       ref_rd d = new();
+      bit acked_now;
       d.req = r;
       d.cursor = r.addr;
       d.wr_mark = wr_accepted;
       d.nbeats = ((r.addr + r.len - 1) >> 6) - (r.addr >> 6) + 1;
-      d.unsent_ok = !cfg_now.bme || abort_ok;
+
+      // BME as the block may have seen it in this cycle
+      acked_now = cycle >= 0 && cycle <= ack_cycle && cfg_old.bme != cfg_now.bme;
+      d.must_abort = !cfg_now.bme && !(pend && cfg_new.bme) && !acked_now && cycle >= 0;
+      d.unsent_ok = !cfg_now.bme || abort_ok || acked_now || (pend && !cfg_new.bme);
       rd_np.push_back(d);
       rd_stream[r.stream].push_back(d);
     endfunction
@@ -468,6 +508,11 @@ package hnt_ref_pkg;
       end
       d = rd_np[0];
       n_rd_tlps++;
+      if (bme_low_strict && d.must_abort && !d.sent_flagged) begin
+        d.sent_flagged = 1;
+        fail($sformatf("read id %0d accepted while BME was low was sent (%s)", d.req.id,
+                       t.sprint()));
+      end
       if (start != d.cursor) begin
         fail($sformatf("read id %0d TLP starts at %h, expected %h", d.req.id, start, d.cursor));
         return d;
@@ -512,8 +557,17 @@ package hnt_ref_pkg;
       for (longint unsigned a = start & ~64'd63; a < stop; a += 64) d.failed_chunk[a] = 1;
     endfunction
 
+    // Errors expected but not yet seen when a reset starts may never be raised
+    function automatic void settle_errors();
+      for (int e = 0; e < NumErrTypes; e++)
+        if (err_expected[e] > err_seen[e] + err_slack[e])
+          err_slack[e] = err_expected[e] - err_seen[e];
+    endfunction
+
     // A request ended by a reset: its beats are never delivered
     function automatic void drop_dma();
+      msg_tx_before.delete();
+      msg_tx_after.delete();
       msg_tx_mark.delete();
       wr_complete = 0;
       wr_done_ok = 0;
@@ -550,6 +604,9 @@ package hnt_ref_pkg;
       if (b.be !== be) fail($sformatf("read id %0d beat %0d be %h, expected %h", d.req.id,
                                       d.next_beat, b.be, be));
       fail_ok = d.failed_chunk.exists(chunk) || (d.unsent_ok || abort_ok) && (chunk + 64 > d.cursor);
+      if (bme_low_strict && d.must_abort && !b.err)
+        fail($sformatf("read id %0d accepted while BME was low: beat %0d lacks err", d.req.id,
+                       d.next_beat));
       if (b.err) begin
         d.err_seen = 1;
         if (!fail_ok && !(b.last && d.err_seen))
@@ -692,6 +749,25 @@ package hnt_ref_pkg;
     // ------------------------------------------------------------------
     // MESSAGES
 
+    // Bytes of the write data beat that the next data transfer carries
+    function automatic int unsigned next_beat_bytes();
+      foreach (wr_list[i])
+        if (wr_list[i].beats_taken < wr_list[i].nbeats) begin
+          int unsigned n;
+          n = wr_list[i].req.len - 64 * wr_list[i].beats_taken;
+          return (n > 64) ? 64 : n;
+        end
+      return 0;
+    endfunction
+
+    // Application message taken; data_now tells a write data beat moves in the same cycle
+    function automatic void on_msg_taken(hnt_msg_t m, bit data_now);
+      msg_tx_exp.push_back(m);
+      msg_tx_before.push_back(wr_accepted);
+      msg_tx_after.push_back(wr_accepted + (data_now ? next_beat_bytes() : 0));
+      msg_tx_mark.push_back(wr_done_ok);
+    endfunction
+
     function automatic void expect_msg_rx(hnt_msg_t m);
       ref_msg e = new();
       e.msg = m;
@@ -735,12 +811,21 @@ package hnt_ref_pkg;
         return;
       end
       e = msg_tx_exp.pop_front();
-      if (msg_tx_mark.size() != 0) begin
-        int unsigned mark;
-        mark = msg_tx_mark.pop_front();
-        if (!abort_ok && !loose && wr_complete < mark)
+      if (msg_tx_before.size() != 0) begin
+        longint unsigned mark;
+        int unsigned done_mark;
+        string why;
+        mark = msg_tx_before.pop_front();
+        done_mark = msg_tx_mark.pop_front();
+        void'(msg_tx_after.pop_front());
+
+        // The weaker form orders a message only behind writes already done when it was taken
+        if (msg_order_strict && !loose && write_owed(mark, why))
+          fail($sformatf("message %h passed a write whose last byte was taken before it: %s",
+                         t.msg_code, why));
+        if (!msg_order_strict && !abort_ok && !loose && wr_complete < done_mark)
           fail($sformatf("message %h passed a write: %0d writes complete on the link, %0d done first",
-                         t.msg_code, wr_complete, mark));
+                         t.msg_code, wr_complete, done_mark));
       end
       if (t.msg_code != e.code || t.typ[2:0] != e.routing || t.msg_hdr != e.hdr_dw23 ||
           t.has_data() != e.has_data || !t.four_dw() || !rid_ok(t.requester_id, c) ||
@@ -791,9 +876,9 @@ package hnt_ref_pkg;
       if (n_err_msg != 0 && err_expected.sum() == 0)
         fail($sformatf("%0d error messages sent with no error expected", n_err_msg));
       for (int e = 0; e < NumErrTypes; e++)
-        if (err_seen[e] != err_expected[e])
-          fail($sformatf("err_event bit %0d pulsed %0d times, expected %0d", e, err_seen[e],
-                         err_expected[e]));
+        if (err_seen[e] > err_expected[e] || err_seen[e] + err_slack[e] < err_expected[e])
+          fail($sformatf("err_event bit %0d pulsed %0d times, expected %0d (%0d of them may have been dropped by a reset)",
+                         e, err_seen[e], err_expected[e], err_slack[e]));
     endfunction
   endclass
 

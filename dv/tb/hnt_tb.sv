@@ -413,6 +413,23 @@ module hnt_tb;
   bit          init_fc_pending;
   bit          bogus_fc_pending;  // send one UpdateFC that breaks the outstanding limit
   hnt_fc_cnt_t bogus_fc;
+  int          bogus_kind = -1;  // credit type of such an update built from the current limits
+
+  // Current limits with one type raised past 127 header or 2,047 data credits outstanding
+  function automatic hnt_fc_cnt_t bogus_update(int kind);
+    hnt_fc_cnt_t b;
+    b = tx_limit;
+    case (kind)
+      0: b.ph = tx_used.ph + 8'($urandom_range(200, 160));
+      1: b.pd = tx_used.pd + 12'($urandom_range(3500, 2400));
+      2: b.nph = tx_used.nph + 8'($urandom_range(200, 160));
+      3: b.npd = tx_used.npd + 12'($urandom_range(3500, 2400));
+      4: b.cplh = tx_used.cplh + 8'($urandom_range(200, 160));
+      default: b.cpld = tx_used.cpld + 12'($urandom_range(3500, 2400));
+    endcase
+    $display("cycle %0d: UpdateFC of type %0d past the outstanding limit: %p", cycle, kind, b);
+    return b;
+  endfunction
   tb_tlp       tx_cur;
   logic [31:0] tx_dws[$];
   longint      tx_sop_cycle;
@@ -596,6 +613,12 @@ module hnt_tb;
         fc_limit <= bogus_fc;
         fc_limit_valid <= 1;
         bogus_fc_pending = 0;
+        continue;
+      end
+      if (bogus_kind >= 0 && dll_up && fc_link_up) begin
+        fc_limit <= bogus_update(bogus_kind);
+        fc_limit_valid <= 1;
+        bogus_kind = -1;
         continue;
       end
       if (!dll_up || !fc_link_up) continue;
@@ -818,7 +841,10 @@ module hnt_tb;
     int unsigned mps;
     longint unsigned cand[$];
     h = host_reads[idx];
-    if (host_fail_mode != 0 && h.next == h.req.byte_addr()) begin
+    mps = size_of(rm.cfg_now.mps, 512);
+    if (rm.pend && size_of(rm.cfg_new.mps, 512) < mps) mps = size_of(rm.cfg_new.mps, 512);
+    if (host_fail_mode == 2 && h.stop - (h.next & ~64'd3) > mps) host_fail_mode = 1;
+    if (host_fail_mode != 0 && h.next == h.req.byte_addr() && h.owner != null) begin
       c = new();
       c.fmt = (host_fail_mode == 2) ? Fmt3DwData : Fmt3DwNoData;
       c.typ = TypeCpl;
@@ -841,8 +867,6 @@ module hnt_tb;
       host_reads.delete(idx);
       return;
     end
-    mps = size_of(rm.cfg_now.mps, 512);
-    if (rm.pend && size_of(rm.cfg_new.mps, 512) < mps) mps = size_of(rm.cfg_new.mps, 512);
     dw_start = h.next & ~64'd3;
     lim = dw_start + mps;
     if (lim > h.stop) lim = h.stop;
@@ -1247,19 +1271,20 @@ module hnt_tb;
     msg_tx = '0;
     forever begin
       @(posedge clk);
-      if (dma_wr_req_valid && dma_wr_req_ready) begin
+      // A queue emptied by a reset in this cycle has nothing left to pop
+      if (dma_wr_req_valid && dma_wr_req_ready && wr_req_q.size() != 0) begin
         void'(wr_req_q.pop_front());
         wr_req_accept_cycle = cycle;
       end
-      if (dma_wr_data_valid && dma_wr_data_ready) begin
+      if (dma_wr_data_valid && dma_wr_data_ready && wr_data_q.size() != 0) begin
         wr_data_q[0].next_beat++;
         if (wr_data_q[0].next_beat == wr_data_q[0].beats.size()) void'(wr_data_q.pop_front());
       end
-      if (dma_rd_req_valid && dma_rd_req_ready) begin
+      if (dma_rd_req_valid && dma_rd_req_ready && rd_req_q.size() != 0) begin
         void'(rd_req_q.pop_front());
         rd_req_accept_cycle = cycle;
       end
-      if (msg_tx_valid && msg_tx_ready) begin
+      if (msg_tx_valid && msg_tx_ready && msg_tx_q.size() != 0) begin
         void'(msg_tx_q.pop_front());
         msg_accept_cycle = cycle;
       end
@@ -1299,11 +1324,9 @@ module hnt_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // A write done in the same cycle as the message is taken is not counted ahead of it
-      if (msg_tx_valid && msg_tx_ready) begin
-        rm.msg_tx_exp.push_back(msg_tx);
-        rm.msg_tx_mark.push_back(rm.wr_done_ok);
-      end
+      // A write beat taken in the same cycle as the message is neither before nor after it
+      if (msg_tx_valid && msg_tx_ready)
+        rm.on_msg_taken(msg_tx, dma_wr_data_valid && dma_wr_data_ready);
       if (dma_wr_req_valid && dma_wr_req_ready) begin
         rm.on_wr_req(dma_wr_req, cycle);
         if (trace_on)
@@ -1315,7 +1338,7 @@ module hnt_tb;
                  dma_wr_done.aborted);
       if (dma_wr_data_valid && dma_wr_data_ready) rm.on_wr_data(dma_wr_data, dma_wr_data_last);
       if (dma_wr_done_valid) rm.on_wr_done(dma_wr_done);
-      if (dma_rd_req_valid && dma_rd_req_ready) rm.on_rd_req(dma_rd_req);
+      if (dma_rd_req_valid && dma_rd_req_ready) rm.on_rd_req(dma_rd_req, cycle);
       if (dma_rd_valid && dma_rd_ready) begin
         rm.on_rd_beat(dma_rd);
         if (rd_first_cycle == 0) rd_first_cycle = cycle;
@@ -1561,10 +1584,20 @@ module hnt_tb;
   endtask
 
   int unsigned bar_wr_outstanding;
+  int unsigned host_err_pct = 0;  // host requests that miss or get UR or CA
 
   // Host BAR step: writes only while no BAR read is outstanding
   task automatic host_bar_step();
     int unsigned kind;
+    if (host_err_pct != 0 && chance(host_err_pct)) begin
+      case ($urandom_range(3, 0))
+        0: host_bar_write(BarMiss + 4 * $urandom_range(1023, 0), $urandom_range(64, 1));
+        1: void'(host_bar_read(BarMiss + 4 * $urandom_range(1023, 0), $urandom_range(64, 1), 0));
+        2: void'(host_bar_read(Bar2Base + Bar2CaOffset + 4 * $urandom_range(200, 0), 4 * $urandom_range(8, 1), 0));
+        default: void'(host_bar_read(Bar2Base + Bar2UrOffset + 4 * $urandom_range(200, 0), 4 * $urandom_range(8, 1), 0));
+      endcase
+      return;
+    end
     kind = $urandom_range(9, 0);
     if (kind < 4) begin
       if (host_req_busy == 0)
@@ -2552,6 +2585,292 @@ module hnt_tb;
   endtask
 
   // ====================================================================
+  // RANDOM TEST WITH CONFIGURATION CHURN, RESETS AND LINK EVENTS
+
+  bit          churn_running;
+  int unsigned churn_dma_pct;
+  int unsigned churn_gap_max;
+  int unsigned churn_credit_kind;  // 0 tight, 1 near the outstanding limits, 2 infinite
+  int unsigned churn_max_len;
+
+  task automatic churn_traffic();
+    churn_running = 1;
+    while (traffic_on) begin
+      wait_dma_room(3);
+      if (!traffic_on) break;
+      if (!host_traffic_on || chance(churn_dma_pct)) nvme_step(churn_max_len);
+      else host_bar_step();
+      repeat ($urandom_range(churn_gap_max, 0)) @(posedge clk);
+    end
+    churn_running = 0;
+  endtask
+
+  task automatic churn_start();
+    traffic_on = 1;
+    host_traffic_on = 1;
+    fork
+      churn_traffic();
+    join_none
+    @(posedge clk);
+  endtask
+
+  task automatic churn_stop();
+    longint start;
+    traffic_on = 0;
+    start = cycle;
+    while (churn_running) begin
+      @(posedge clk);
+      if (cycle - start == 5000)
+        $display("cycle %0d: traffic still blocked: queued writes %0d data %0d reads %0d, host reads %0d, rx queue %0d, tx_pending %0b, ready wr %0b data %0b rd %0b",
+                 cycle, wr_req_q.size(), wr_data_q.size(), rd_req_q.size(), host_reads.size(),
+                 rx_q.size(), tx_pending, dma_wr_req_ready, dma_wr_data_ready, dma_rd_req_ready);
+    end
+  endtask
+
+  function automatic hnt_fc_cnt_t churn_partner();
+    hnt_fc_cnt_t p;
+    if (churn_credit_kind == 0) return partner_credits(0);
+    p = '0;
+    if (churn_credit_kind == 1) begin
+      p.ph = 8'($urandom_range(MaxHdrOutstanding, 96));
+      p.pd = 12'($urandom_range(MaxDataOutstanding, 1500));
+      p.nph = 8'($urandom_range(MaxHdrOutstanding, 64));
+      p.npd = 12'($urandom_range(MaxDataOutstanding, 64));
+      p.cplh = tx_finite_cpl ? 8'($urandom_range(MaxHdrOutstanding, 64)) : 8'd0;
+      p.cpld = tx_finite_cpl ? 12'($urandom_range(MaxDataOutstanding, 1024)) : 12'd0;
+    end
+    return p;
+  endfunction
+
+  // Host requests in the DLL model that are not completions
+  function automatic bit rx_host_pending();
+    if (rx_cur != null && rx_cur.fc != FcCpl && !rx_cur.discard) return 1;
+    foreach (rx_q[i]) if (rx_q[i].fc != FcCpl && !rx_q[i].discard) return 1;
+    return 0;
+  endfunction
+
+  // Host requests are let finish before a reset, so their outcome stays exact; DMA
+  // traffic runs on into the reset
+  task automatic churn_quiesce_host();
+    longint start;
+    host_traffic_on = 0;
+    start = cycle;
+    while (cycle - start < 40_000 &&
+           (host_req_busy != 0 || rm.tgt_p_exp.size() != 0 || rm.tgt_np_exp.size() != 0 ||
+            rm.msg_rx_exp.size() != 0 || rx_host_pending()))
+      @(posedge clk);
+    if (cycle - start >= 40_000) tb_fail("host requests did not finish before a reset");
+    repeat (50) @(posedge clk);
+  endtask
+
+  // While the function is in reset its ports are quiet, no tag counts as pending and the
+  // header log is empty
+  task automatic check_fn_reset_state(string which, int unsigned cycles);
+    int unsigned bad;
+    bad = 0;
+    repeat (3) @(posedge clk);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (dma_wr_req_ready || dma_wr_data_ready || dma_rd_req_ready || msg_tx_ready ||
+          tgt_p_valid || tgt_np_valid || dma_rd_valid || msg_rx_valid || dma_wr_done_valid) begin
+        if (bad == 0)
+          tb_fail($sformatf("%s: port active while the function is in reset: ready wr %0b data %0b rd %0b msg %0b, valid p %0b np %0b rd %0b msg %0b done %0b",
+                            which, dma_wr_req_ready, dma_wr_data_ready, dma_rd_req_ready,
+                            msg_tx_ready, tgt_p_valid, tgt_np_valid, dma_rd_valid, msg_rx_valid,
+                            dma_wr_done_valid));
+        bad++;
+      end
+      if (tx_pending) begin
+        if (bad == 0) tb_fail($sformatf("%s: tx_pending high with every tag retired", which));
+        bad++;
+      end
+      if (hdr_log_valid) begin
+        if (bad == 0) tb_fail($sformatf("%s: header log still valid in reset", which));
+        bad++;
+      end
+    end
+    rm.n_misc++;
+  endtask
+
+  task automatic churn_flr();
+    hnt_cfg_t c;
+    int lat;
+    longint end_edge;
+    churn_quiesce_host();
+    churn_stop();
+    rm.loose = 1;
+    fn_in_reset = 1;
+    c = rm.cfg_now;
+    c.flr = 1;
+    cfg_change(c, "flr", lat);
+
+    // Transfers of the acknowledge cycle belong to the old function state
+    repeat (2) @(posedge clk);
+    rm.settle_errors();
+    drop_function_state();
+    check_fn_reset_state("FLR", $urandom_range(300, 50));
+    first_cycle_offer();
+    c.flr = 0;
+    cfg_change(c, "flr", lat);
+    end_edge = cycle;
+    rm.loose = 0;
+    fn_in_reset = 0;
+    first_cycle_check("FLR", end_edge);
+    churn_start();
+  endtask
+
+  task automatic churn_link(bit with_rst);
+    int lat;
+    longint end_edge;
+    churn_quiesce_host();
+    churn_stop();
+    rm.loose = 1;
+    fn_in_reset = 1;
+    link_down();
+    repeat (2) @(posedge clk);
+    rm.settle_errors();
+    drop_function_state();
+    check_fn_reset_state("link down", $urandom_range(100, 20));
+    if (with_rst) begin
+      rst_n <= 0;
+      repeat ($urandom_range(12, 2)) @(posedge clk);
+      rst_n <= 1;
+      repeat ($urandom_range(12, 1)) @(posedge clk);
+      cfg_change(rm.cfg_now, "after rst_n", lat);
+    end
+    repeat ($urandom_range(30, 2)) @(posedge clk);
+    first_cycle_offer();
+    rm.loose = 0;
+    fn_in_reset = 0;
+    end_edge = cycle + 1;
+    link_up(churn_partner());
+    first_cycle_check(with_rst ? "rst_n" : "link down", end_edge);
+    churn_start();
+  endtask
+
+  task automatic test_churn();
+    string names[11] = '{"mps", "mrrs", "rcb_128", "ext_tag_en", "ro_ns", "requester_id", "bme",
+                         "flr", "link", "bogus_fc", "cpl_fail"};
+    int unsigned weight[11];
+    int unsigned total;
+    int unsigned events;
+    int unsigned gap_lo;
+    int unsigned gap_hi;
+    int unsigned count[11];
+    int worst;
+
+    rm.msg_order_strict = 1;
+    rm.bme_low_strict = 1;
+
+    // Knobs, every one drawn from the seed
+    rx_idle_pct = chance(20) ? 0 : $urandom_range(20, 1);
+    rx_null_pct = chance(20) ? 0 : $urandom_range(15, 1);
+    rx_pack_pct = $urandom_range(100, 30);
+    tx_wait_pct = chance(15) ? 0 : $urandom_range(35, 1);
+    tx_long_wait_pct = chance(40) ? 0 : $urandom_range(2, 1);
+    rd_ready_pct = $urandom_range(100, 30);
+    tgt_ready_pct = $urandom_range(100, 30);
+    tgt_lat_min = 1;
+    tgt_lat_max = $urandom_range(40, 1);
+    msg_ready_pct = $urandom_range(100, 30);
+    cpl_lat_min = $urandom_range(8, 1);
+    cpl_lat_max = cpl_lat_min + $urandom_range(300, 0);
+    cpl_split_rcb = chance(50) ? 64 : 128;
+    cpl_split_max = chance(30);
+    host_cpl_random_order = chance(80);
+    credit_late_max = chance(20) ? 0 : $urandom_range(200, 1);
+    fc_ack_delay_max = $urandom_range(30, 1);
+    churn_dma_pct = $urandom_range(90, 50);
+    churn_gap_max = $urandom_range(30, 0);
+    churn_max_len = chance(50) ? 4096 : $urandom_range(16384, 512);
+    host_err_pct = chance(50) ? 0 : $urandom_range(20, 1);
+    events = $urandom_range(24, 8);
+    gap_lo = $urandom_range(600, 100);
+    gap_hi = gap_lo + $urandom_range(3000, 200);
+    foreach (weight[i]) weight[i] = chance(80) ? $urandom_range(10, 1) : 0;
+    $display("KNOBS rx_idle %0d rx_null %0d rx_pack %0d tx_wait %0d tx_long_wait %0d rd_ready %0d tgt_ready %0d tgt_lat %0d msg_ready %0d cpl_lat %0d..%0d cpl_split %0d max %0b random_order %0b credit_late %0d fc_ack_delay %0d finite_cpl %0b credit_kind %0d dma_pct %0d gap %0d max_len %0d host_err %0d events %0d every %0d..%0d",
+             rx_idle_pct, rx_null_pct, rx_pack_pct, tx_wait_pct, tx_long_wait_pct, rd_ready_pct,
+             tgt_ready_pct, tgt_lat_max, msg_ready_pct, cpl_lat_min, cpl_lat_max, cpl_split_rcb,
+             cpl_split_max, host_cpl_random_order, credit_late_max, fc_ack_delay_max,
+             tx_finite_cpl, churn_credit_kind, churn_dma_pct, churn_gap_max, churn_max_len,
+             host_err_pct, events, gap_lo, gap_hi);
+    $display("KNOBS event weights %p for %p", weight, names);
+    total = weight.sum();
+
+    // Completion timeout short enough that a retired tag leaves quarantine within the test
+    begin
+      hnt_cfg_t c;
+      int lat;
+      c = rm.cfg_now;
+      c.cpl_timeout_range = chance(70) ? 4'ha : 4'hd;
+      $display("KNOBS completion timeout range %h", c.cpl_timeout_range);
+      cfg_change(c, "cpl_timeout", lat);
+    end
+    churn_start();
+    for (int ev = 0; ev < events; ev++) begin
+      hnt_cfg_t c;
+      int lat;
+      int unsigned pick;
+      int kind;
+      repeat ($urandom_range(gap_hi, gap_lo)) @(posedge clk);
+      if (total == 0) continue;
+      pick = $urandom_range(total - 1, 0);
+      kind = 0;
+      while (pick >= weight[kind]) begin
+        pick -= weight[kind];
+        kind++;
+      end
+      count[kind]++;
+      $display("cycle %0d: event %s", cycle, names[kind]);
+      c = rm.cfg_now;
+      case (names[kind])
+        "mps": c.mps = size_e'(chance(80) ? $urandom_range(2, 0) : $urandom_range(5, 3));
+        "mrrs": c.mrrs = size_e'($urandom_range(5, 0));
+        "rcb_128": c.rcb_128 = !c.rcb_128;
+        "ext_tag_en": c.ext_tag_en = !c.ext_tag_en;
+        "ro_ns": {c.ro_en, c.ns_en} = 2'($urandom);
+        "requester_id": c.requester_id = 16'($urandom);
+        default: ;
+      endcase
+      case (names[kind])
+        "bme": begin
+          c.bme = 0;
+          cfg_change(c, "bme", lat);
+          repeat ($urandom_range(600, 10)) @(posedge clk);
+          c = rm.cfg_now;
+          c.bme = 1;
+          cfg_change(c, "bme", lat);
+        end
+        "flr": churn_flr();
+        "link": churn_link(chance(40));
+        "bogus_fc": begin
+          int unsigned finite[$];
+          if (tx_init.ph != 0) finite.push_back(0);
+          if (tx_init.pd != 0) finite.push_back(1);
+          if (tx_init.nph != 0) finite.push_back(2);
+          if (tx_init.npd != 0) finite.push_back(3);
+          if (tx_init.cplh != 0) finite.push_back(4);
+          if (tx_init.cpld != 0) finite.push_back(5);
+          if (finite.size() != 0) begin
+            bogus_kind = finite[$urandom_range(finite.size() - 1, 0)];
+            rm.err_expected[ErrFcProtocol]++;
+            while (bogus_kind >= 0) @(posedge clk);
+          end
+        end
+        "cpl_fail": host_fail_mode = chance(50) ? 1 : 2;
+        default: cfg_change(c, names[kind], lat);
+      endcase
+    end
+    churn_stop();
+    drain(250_000);
+    worst = 0;
+    foreach (cfg_worst[f]) if (f != "flr" && f != "initial" && f != "after rst_n" && cfg_worst[f] > worst) worst = cfg_worst[f];
+    $display("churn: events %p, worst acknowledge %0d cycles, %0d TLPs received, %0d nullified shared beats",
+             count, worst, rx_tlps, rx_null_shared);
+    min_checks = 200;
+  endtask
+
+  // ====================================================================
   // MAIN
 
   always @(posedge clk)
@@ -2565,9 +2884,16 @@ module hnt_tb;
     byte unsigned expect_mem[longint unsigned];
     int unsigned bad;
     if (!mem_check_en) return;
-    foreach (wr_hist[k])
-      for (int i = 0; i < wr_hist[k].req.len; i++)
-        expect_mem[wr_hist[k].req.addr+i] = wr_hist[k].beats[i/64][8*(i%64)+:8];
+
+    // Every write taken whose TLPs all reached the host, in order; the bytes of one that was
+    // aborted or cut by a reset are unknown until written again
+    foreach (rm.wr_all[k]) begin
+      ref_wr w;
+      w = rm.wr_all[k];
+      for (int i = 0; i < w.req.len; i++)
+        if (w.cursor == w.req_end() && w.bytes.size() == w.req.len) expect_mem[w.req.addr+i] = w.bytes[i];
+        else if (expect_mem.exists(w.req.addr + i)) expect_mem.delete(w.req.addr + i);
+    end
     bad = 0;
     foreach (expect_mem[a]) if (!host_mem.exists(a) || host_mem[a] != expect_mem[a]) bad++;
     if (bad != 0) tb_fail($sformatf("host memory differs from the DMA writes in %0d bytes", bad));
@@ -2603,7 +2929,13 @@ module hnt_tb;
     repeat (4) @(posedge clk);
     rst_n <= 1;
     repeat (4) @(posedge clk);
-    link_up(partner_credits(test_name inside {"tx_throughput", "rx_throughput", "dma_read_loop",
+    if (test_name == "random_churn") begin
+      tx_finite_cpl = chance(40);
+      churn_credit_kind = $urandom_range(2, 0);
+      if (cycle_limit == 200_000 && !$test$plusargs("CYCLES=")) cycle_limit = 600_000;
+    end
+    if (test_name == "random_churn") link_up(churn_partner());
+    else link_up(partner_credits(test_name inside {"tx_throughput", "rx_throughput", "dma_read_loop",
                                               "dma_read_hold", "rx_errors", "mps_change", "flr_tags",
                                               "cpl_timeout", "rx_order", "bme_abort",
                                               "dma_write", "bar_rw", "bar_latency",
@@ -2631,6 +2963,7 @@ module hnt_tb;
       "dma_write": test_dma_write();
       "bar_rw": test_bar_rw();
       "random_mixed": test_random(300);
+      "random_churn": test_churn();
       "tx_throughput": test_tx_throughput();
       "rx_throughput": test_rx_throughput();
       "bar_latency": test_bar_latency();
