@@ -15,6 +15,7 @@ include tools/synth.mk
 -include dv/mutants/mutants.mk
 -include model/model.mk
 -include dv/vectors/vectors.mk
+-include dv/regress/regress.mk
 
 .PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr clean
 

@@ -1,0 +1,9 @@
+# Random regression of the churn test, included by the top Makefile. Outside CI.
+
+REGRESS_SEEDS ?= 100
+REGRESS_FIRST_SEED ?= 1
+
+.PHONY: regress
+regress:
+	SIM_RUN=$(SIM_RUN) SEEDS=$(REGRESS_SEEDS) FIRST_SEED=$(REGRESS_FIRST_SEED) \
+	  dv/regress/regress.sh $(BUILD)/regress
