@@ -17,6 +17,7 @@ include tools/gatesim.mk
 -include dv/mutants/mutants.mk
 -include model/model.mk
 -include dv/vectors/vectors.mk
+-include dv/regress/regress.mk
 
 .PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
 
