@@ -1,30 +1,48 @@
 # Reset value of tlp_left_q, which is loaded at the first beat of each
-# completion TLP before it is read. This proof does not close: the count
-# reaches the unit's outputs while no beat is valid. Run from the mutant's
-# copy, where gold/ holds the unchanged sources.
+# completion TLP before it is read. The former is wrapped so that the beat
+# and meta outputs count only while cpl_valid_o is high and the error event
+# only while its valid is high, as the Cpl queue and the error collector read
+# them. Every other output is compared in every cycle. Run from the mutant's
+# copy, where gold/ holds the unchanged sources, and every register starts
+# from its reset value, taken by simulating the reset.
 
 [gold]
 plugin -i slang
-read_slang --keep-hierarchy -D SYNTHESIS --top hnt_completer_form gold/rtl/hnt_pkg.sv gold/rtl/rx/hnt_completer_pkg.sv gold/rtl/rx/hnt_completer_form.sv
-hierarchy -top hnt_completer_form
+read_slang -D SYNTHESIS --top hnt_completer_form_qualified gold/rtl/hnt_pkg.sv gold/rtl/rx/hnt_completer_pkg.sv gold/rtl/rx/hnt_completer_form.sv gold/dv/mutants/hnt_completer_form_qualified.sv
+hierarchy -top hnt_completer_form_qualified
 proc
+flatten
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
-hierarchy -top hnt_completer_form
+hierarchy -top hnt_completer_form_qualified
 
 [gate]
 plugin -i slang
-read_slang --keep-hierarchy -D SYNTHESIS --top hnt_completer_form rtl/hnt_pkg.sv rtl/rx/hnt_completer_pkg.sv rtl/rx/hnt_completer_form.sv
-hierarchy -top hnt_completer_form
+read_slang -D SYNTHESIS --top hnt_completer_form_qualified rtl/hnt_pkg.sv rtl/rx/hnt_completer_pkg.sv rtl/rx/hnt_completer_form.sv dv/mutants/hnt_completer_form_qualified.sv
+hierarchy -top hnt_completer_form_qualified
 proc
+flatten
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
-hierarchy -top hnt_completer_form
+hierarchy -top hnt_completer_form_qualified
 
-# The count and the state that guards it stay inside one partition
-[match hnt_completer_form]
-gold-nomatch tlp_left_q
-gate-nomatch tlp_left_q
-gold-nomatch in_tlp_q
-gate-nomatch in_tlp_q
+# The count, the flag that guards it and every net that reads it stay inside
+# one partition, so the proof sees the guard instead of free cut points. The
+# former's own beat, meta and error outputs are left unmatched, so that only
+# the qualified outputs of the wrapper are compared.
+[match hnt_completer_form_qualified]
+gold-nomatch form.tlp_left_q
+gate-nomatch form.tlp_left_q
+gold-nomatch form.in_tlp_q
+gate-nomatch form.in_tlp_q
+gold-nomatch form.sop
+gate-nomatch form.sop
+gold-nomatch form.need_two_cont
+gate-nomatch form.need_two_cont
+gold-nomatch beat
+gate-nomatch beat
+gold-nomatch meta
+gate-nomatch meta
+gold-nomatch err
+gate-nomatch err
 
 [strategy sat]
 use sat
