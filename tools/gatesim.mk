@@ -3,7 +3,7 @@
 
 GATE_DIR ?= $(BUILD)/gate
 GATE_NETLIST ?= $(SYNTH_DIR)/hnt_top.v
-GATE_JOBS ?= 2
+GATE_JOBS ?= 1
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_MACRO_MODELS = $(addprefix $(CURDIR)/rtl/macros/,$(filter %.sv,$(shell cat rtl/macros/hnt_macros.f)))
