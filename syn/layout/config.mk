@@ -32,6 +32,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# PINS
+# The units are small behind wide ports (hnt_msg_err has 2,560 pins on 430 um2
+# of cells), so pins take every track of two layers in each direction.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # HOOKS
 # Reset timing joins the constraints once the reset net has been buffered.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
