@@ -187,7 +187,7 @@ def main():
     header = (
         f"{'unit':14s} {'WC setup':>9s} {'WC hold':>8s} {'BC setup':>9s} {'BC hold':>8s} "
         f"{'failing':>7s} {'DRC':>4s} {'open':>4s} {'area um2':>9s} {'util':>5s} {'macros':>6s} "
-        f"{'cells':>7s} {'WC mW':>7s} {'BC mW':>7s} {'eq syn':>6s} {'eq rt':>5s} {'s':>5s}"
+        f"{'insts':>7s} {'WC mW':>7s} {'BC mW':>7s} {'eq syn':>6s} {'eq rt':>5s} {'s':>5s}"
     )
     print(header)
     errors = 0
@@ -214,7 +214,8 @@ def main():
         if not met(result):
             unmet += 1
     print("Slacks in ps at the slow (WC) and fast (BC) corner after routing; failing endpoints")
-    print("over both corners and sides; eq gives the exit code of each equivalence check.")
+    print("over both corners and sides; insts counts every instance, fill and tap cells too;")
+    print("eq gives the exit code of each equivalence check; s is the wall time of the unit.")
     if errors:
         print(f"read_reports: {errors} units could not be read", file=sys.stderr)
     if args.require_met and (errors or unmet):
