@@ -35,14 +35,14 @@ module hnt_rx_fc_credit
   hnt_fc_cnt_t alloc_q;  // CREDITS_ALLOCATED
   /* verilator lint_off UNUSEDSIGNAL */
   // Completion fields stay zero
-  hnt_fc_cnt_t received_q;  // CREDITS_RECEIVED
+  hnt_fc_cnt_t refill_q;  // CREDITS_RECEIVED plus the buffer sizes
   hnt_fc_cnt_t release_q;
   hnt_fc_cnt_t pop_q;
   /* verilator lint_on UNUSEDSIGNAL */
   hnt_fc_cnt_t free_q;
   hnt_fc_cnt_t taken_q;  // last value taken by the DLL
   hnt_fc_cnt_t alloc_d;
-  hnt_fc_cnt_t received_d;
+  hnt_fc_cnt_t refill_d;
   hnt_fc_cnt_t free_d;
 
   // RELEASE REGISTER
@@ -67,7 +67,9 @@ module hnt_rx_fc_credit
   // early per-lane amounts, and the admission only picks one. A function
   // reset empties every buffer, so all credits are free again and allocated
   // is set to received plus the buffer sizes. This also returns the credits
-  // of TLPs dropped while the reset lasts.
+  // of TLPs dropped while the reset lasts. The received count is kept with
+  // the buffer sizes already added, which keeps one adder off the path from
+  // the segment to the allocated count.
   localparam int unsigned Picks = 2 ** Lanes;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -97,7 +99,6 @@ module hnt_rx_fc_credit
   hnt_fc_cnt_t             free_base;
   hnt_fc_cnt_t [Picks-1:0] taken_pick;
   hnt_fc_cnt_t [Picks-1:0] free_pick;
-  hnt_fc_cnt_t [Picks-1:0] received_pick;
   hnt_fc_cnt_t [Picks-1:0] refill_pick;
 
   always_comb begin
@@ -110,11 +111,10 @@ module hnt_rx_fc_credit
           taken_pick[pick] = add_cr(taken_pick[pick], lane_cr_i[lane]);
         end
       end
-      free_pick[pick]     = sub_cr(free_base, taken_pick[pick]);
-      received_pick[pick] = add_cr(received_q, taken_pick[pick]);
-      refill_pick[pick]   = add_cr(received_pick[pick], Advertised);
+      free_pick[pick]   = sub_cr(free_base, taken_pick[pick]);
+      refill_pick[pick] = add_cr(refill_q, taken_pick[pick]);
     end
-    received_d = received_pick[lane_take_i];
+    refill_d = refill_pick[lane_take_i];
     if (fn_reset_i) begin
       alloc_d = refill_pick[lane_take_i];
       free_d  = Advertised;
@@ -126,19 +126,19 @@ module hnt_rx_fc_credit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_q    <= Advertised;
-      received_q <= '0;
-      free_q     <= Advertised;
-      taken_q    <= Advertised;
+      alloc_q  <= Advertised;
+      refill_q <= Advertised;
+      free_q   <= Advertised;
+      taken_q  <= Advertised;
     end else if (link_reset_i) begin
-      alloc_q    <= Advertised;
-      received_q <= '0;
-      free_q     <= Advertised;
-      taken_q    <= Advertised;
+      alloc_q  <= Advertised;
+      refill_q <= Advertised;
+      free_q   <= Advertised;
+      taken_q  <= Advertised;
     end else begin
-      alloc_q    <= alloc_d;
-      received_q <= received_d;
-      free_q     <= free_d;
+      alloc_q  <= alloc_d;
+      refill_q <= refill_d;
+      free_q   <= free_d;
       if (fc_update_ack_i) begin
         taken_q <= alloc_q;
       end
@@ -158,10 +158,17 @@ module hnt_rx_fc_credit
 
   assign consume = taken_pick[lane_take_i];
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Completion fields stay zero
+  hnt_fc_cnt_t received;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign received = sub_cr(refill_q, Advertised);
+
   free_is_difference :
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_q.ph == alloc_q.ph - received_q.ph && free_q.pd == alloc_q.pd - received_q.pd
-    && free_q.nph == alloc_q.nph - received_q.nph && free_q.npd == alloc_q.npd - received_q.npd);
+    free_q.ph == alloc_q.ph - received.ph && free_q.pd == alloc_q.pd - received.pd
+    && free_q.nph == alloc_q.nph - received.nph && free_q.npd == alloc_q.npd - received.npd);
   // Free credits above the buffer size would mean more returned than received
   returns_within_received :
   assert property (@(posedge clk) disable iff (!rst_n)
