@@ -206,6 +206,7 @@ module hnt_completer
       .clk             (clk),
       .rst_n           (rst_n),
       .link_reset_i    (link_reset_i),
+      .cancel_open_i   (reset_start),
       .mps_i           (mps_q),
       .rcb_128_i       (rcb_128_q),
       .completer_id_i  (completer_id_q),

@@ -10,6 +10,7 @@ module hnt_completer_form
     input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          link_reset_i,
+    input  logic                          cancel_open_i,     // first cycle of a function reset
     input  size_e                         mps_i,
     input  logic                          rcb_128_i,
     input  rid_t                          completer_id_i,
@@ -191,9 +192,11 @@ module hnt_completer_form
   logic ctx_done;
   logic cancel_cur;
 
-  // The store marks the current context cancelled in the first cycle of a
-  // reset. A beat offered in that cycle may still be taken.
-  assign cancel_cur = cur_valid_q && head_ctx_i.cancelled && !cur_q.cancelled;
+  // The current context is the head, so a function reset cancels it only if
+  // its response is still owed. A beat offered in that cycle may still be
+  // taken.
+  assign cancel_cur = cur_valid_q && !cur_q.cancelled
+      && (link_reset_i || (cancel_open_i && !head_responded_i && cur_q.kind != CtxLocal));
 
   // A cancelled context leaves once the response side has passed it.
   assign cancelled_done = cur_valid_q && cur_q.cancelled && head_responded_i;
@@ -280,21 +283,26 @@ module hnt_completer_form
     end else if (ctx_done) begin
       cur_valid_q <= 1'b0;
       in_tlp_q    <= 1'b0;
-    end else if (cancel_cur) begin
-      cur_q.cancelled <= 1'b1;
-      in_tlp_q        <= 1'b0;
-    end else if (fire) begin
-      dw_ptr_q   <= dw_ptr_q + DwIdxW'(beat_dw);
-      in_tlp_q   <= !eop;
-      tlp_left_q <= left_dw - TlpDwW'(beat_dw);
-      if (eop) begin
-        first_q <= 1'b0;
+    end else begin
+      if (fire) begin
+        dw_ptr_q   <= dw_ptr_q + DwIdxW'(beat_dw);
+        in_tlp_q   <= !eop;
+        tlp_left_q <= left_dw - TlpDwW'(beat_dw);
+        if (eop) begin
+          first_q <= 1'b0;
+        end
+        if (sop) begin
+          tlp_last_q     <= split_last;
+          remain_dw_q    <= step_remain;
+          remain_bytes_q <= remain_bytes_q - ByteCntW'({split_dw, 2'b00}) + ByteCntW'(addr_q[1:0]);
+          addr_q         <= step_addr;
+        end
       end
-      if (sop) begin
-        tlp_last_q     <= split_last;
-        remain_dw_q    <= step_remain;
-        remain_bytes_q <= remain_bytes_q - ByteCntW'({split_dw, 2'b00}) + ByteCntW'(addr_q[1:0]);
-        addr_q         <= step_addr;
+      // A cancelled context is never formed again, so its split state may
+      // take a beat of this cycle without harm.
+      if (cancel_cur) begin
+        cur_q.cancelled <= 1'b1;
+        in_tlp_q        <= 1'b0;
       end
     end
   end
@@ -462,6 +470,9 @@ module hnt_completer_form
     |-> ({remain_dw_q, 2'b00} >= (TlpDwW + 2)'(remain_bytes_q) + (TlpDwW + 2)'(addr_q[1:0])));
   no_valid_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_abort_o |-> !cpl_valid_o);
+  cancel_matches_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cancel_cur == (cur_valid_q && head_ctx_i.cancelled && !cur_q.cancelled));
   ends_only_answered :
   assert property (@(posedge clk) disable iff (!rst_n) fire && ends_ctx |-> !cancel_cur);
   pop_only_responded :
