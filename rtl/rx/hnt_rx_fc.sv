@@ -104,8 +104,9 @@ module hnt_rx_fc
   logic        [ Lanes-1:0]              overflow;
   logic        [ Lanes-1:0]              data_at_eop;
   logic                                  same_type;
-  logic        [HdrCrW-1:0]              lane0_hdr;
-  logic        [ DataCrW:0]              lane0_data;
+  logic                                  lane0_takes;
+  logic                                  fits1_alone;
+  logic                                  fits1_after0;
   logic        [ Lanes-1:0]              append_en;
   logic        [ Lanes-1:0]              append_drop;
   logic        [ Lanes-1:0][   PosW-1:0] seg_pos;
@@ -162,12 +163,16 @@ module hnt_rx_fc
   // Lane 1 starts after lane 0 ends in the same beat, so the credits that
   // lane 0 commits there are taken from what lane 1 sees as free.
   assign same_type = (is_posted[0] == is_posted[1]);
-  assign lane0_hdr = (p_commit[0] || np_commit[0]) && same_type ? HdrCrW'(1) : '0;
-  assign lane0_data = (p_commit[0] || np_commit[0]) && same_type ? (DataCrW + 1)'(need_data[0]) : '0;
+  assign lane0_takes = (p_commit[0] || np_commit[0]) && same_type;
 
   assign fits[0] = (free_hdr[0] != '0) && (need_data[0] <= free_data[0]);
-  assign fits[1] = (free_hdr[1] > lane0_hdr)
-                 && ((DataCrW + 1)'(need_data[1]) + lane0_data <= (DataCrW + 1)'(free_data[1]));
+  // Both outcomes of lane 0 are compared from the segment fields, and its late
+  // commit only selects one.
+  assign fits1_alone = (free_hdr[1] != '0) && (need_data[1] <= free_data[1]);
+  assign fits1_after0 = (free_hdr[1] > HdrCrW'(1))
+      && ((DataCrW + 1)'(need_data[1]) + (DataCrW + 1)'(need_data[0])
+          <= (DataCrW + 1)'(free_data[1]));
+  assign fits[1] = lane0_takes ? fits1_after0 : fits1_alone;
 
   assign admit[0] = start[0] ? fits[0] : cur_admit_q;
   assign admit[1] = fits[1];
