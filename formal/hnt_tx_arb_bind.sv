@@ -34,8 +34,11 @@ bind hnt_tx_arb_drr hnt_tx_arb_drr_props #(
     .clk          (clk),
     .rst_n        (rst_n),
     .clear_i      (clear_i),
-    .enable_i     (enable_i),
-    .cand_i       (cand_i),
-    .grant_o      (grant_o),
-    .grant_class_o(grant_class_o)
+    .enable_i      (enable_i),
+    .cand_i        (cand_i),
+    .pair_i        (pair_i),
+    .grant_o       (grant_o),
+    .grant_class_o (grant_class_o),
+    .second_o      (second_o),
+    .second_class_o(second_class_o)
 );

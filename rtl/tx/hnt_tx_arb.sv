@@ -137,28 +137,40 @@ module hnt_tx_arb
   // CLASS QUEUES
   // Every class has the same head signals, and some feed only the rules of other classes.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [Classes-1:0]             head_any;
-  logic         [Classes-1:0]             head_whole;
-  hnt_tx_meta_t [Classes-1:0]             head_meta;
-  seq_t         [Classes-1:0]             head_seq;
-  logic         [Classes-1:0]             head_met;
-  logic         [Classes-1:0]             second_whole;
-  hnt_tx_meta_t [Classes-1:0]             second_meta;
-  logic         [Classes-1:0]             second_met;
-  logic         [Classes-1:0]             pop;
-  logic         [Classes-1:0]             pop_two;
-  logic         [Classes-1:0]             queue_empty;
-  logic         [Classes-1:0][       1:0] slot_valid;
-  beat_t        [Classes-1:0][       1:0] slot_data;
-  logic         [Classes-1:0][       1:0] slot_take;
-  logic         [Classes-1:0][CountW-1:0] queue_count;
+  logic         [Classes-1:0]              head_any;
+  logic         [Classes-1:0]              head_whole;
+  hnt_tx_meta_t [Classes-1:0]              head_meta;
+  seq_t         [Classes-1:0]              head_seq;
+  logic         [Classes-1:0]              head_met;
+  logic         [Classes-1:0]              second_whole;
+  hnt_tx_meta_t [Classes-1:0]              second_meta;
+  logic         [Classes-1:0]              second_met;
+  logic         [Classes-1:0][DataCrW-1:0] pair_data;
+  logic         [Classes-1:0]              pop;
+  logic         [Classes-1:0]              pop_two;
+  logic         [Classes-1:0]              queue_empty;
+  logic         [Classes-1:0][        1:0] slot_valid;
+  beat_t        [Classes-1:0][        1:0] slot_data;
+  logic         [Classes-1:0][        1:0] slot_take;
+  logic         [Classes-1:0][ CountW-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  seq_t                                   oldest_p;
-  seq_t                                   oldest_msg;
+  seq_t                                    oldest_p;
+  seq_t                                    oldest_msg;
 
   // Oldest unchosen posted TLP per queue, or the next number when the queue has none.
   assign oldest_p   = head_any[ClassP] ? head_seq[ClassP] : post_seq_q;
   assign oldest_msg = head_any[ClassMsg] ? head_seq[ClassMsg] : post_seq_q;
+
+  // A TLP that starts now has its order met when no posted TLP ahead of it is unchosen,
+  // which is an empty posted queue and no posted start ahead of it in this cycle. This is
+  // the compare of its stamp with the marks, without the adders of the stamp.
+  logic [Classes-1:0] in_met;
+
+  assign in_met[ClassP] = !head_any[ClassMsg];
+  assign in_met[ClassMsg] = !head_any[ClassP] && !in_sop[ClassP];
+  assign in_met[ClassNp]  = !head_any[ClassP] && !head_any[ClassMsg] && !in_sop[ClassP]
+                            && !in_sop[ClassMsg];
+  assign in_met[ClassCpl] = in_met[ClassNp];
 
   logic [$clog2(PEntries):0]   p_count;
   logic [$clog2(NpDepth):0]    np_count;
@@ -196,6 +208,7 @@ module hnt_tx_arb
       .in_beat_i     (in_beat[ClassP]),
       .in_meta_i     (in_meta[ClassP]),
       .in_seq_i      (in_seq[ClassP]),
+      .in_met_i      (in_met[ClassP]),
       .mark_a_i      (oldest_msg),
       .mark_b_i      (oldest_msg),
       .head_any_o    (head_any[ClassP]),
@@ -206,6 +219,7 @@ module hnt_tx_arb
       .second_whole_o(second_whole[ClassP]),
       .second_meta_o (second_meta[ClassP]),
       .second_met_o  (second_met[ClassP]),
+      .pair_data_o   (pair_data[ClassP]),
       .pop_i         (pop[ClassP]),
       .pop_two_i     (pop_two[ClassP]),
       .count_o       (p_count),
@@ -232,6 +246,7 @@ module hnt_tx_arb
       .in_beat_i     (in_beat[ClassNp]),
       .in_meta_i     (in_meta[ClassNp]),
       .in_seq_i      (in_seq[ClassNp]),
+      .in_met_i      (in_met[ClassNp]),
       .mark_a_i      (oldest_p),
       .mark_b_i      (oldest_msg),
       .head_any_o    (head_any[ClassNp]),
@@ -242,6 +257,7 @@ module hnt_tx_arb
       .second_whole_o(second_whole[ClassNp]),
       .second_meta_o (second_meta[ClassNp]),
       .second_met_o  (second_met[ClassNp]),
+      .pair_data_o   (pair_data[ClassNp]),
       .pop_i         (pop[ClassNp]),
       .pop_two_i     (pop_two[ClassNp]),
       .count_o       (np_count),
@@ -268,6 +284,7 @@ module hnt_tx_arb
       .in_beat_i     (in_beat[ClassCpl]),
       .in_meta_i     (in_meta[ClassCpl]),
       .in_seq_i      (in_seq[ClassCpl]),
+      .in_met_i      (in_met[ClassCpl]),
       .mark_a_i      (oldest_p),
       .mark_b_i      (oldest_msg),
       .head_any_o    (head_any[ClassCpl]),
@@ -278,6 +295,7 @@ module hnt_tx_arb
       .second_whole_o(second_whole[ClassCpl]),
       .second_meta_o (second_meta[ClassCpl]),
       .second_met_o  (second_met[ClassCpl]),
+      .pair_data_o   (pair_data[ClassCpl]),
       .pop_i         (pop[ClassCpl]),
       .pop_two_i     (pop_two[ClassCpl]),
       .count_o       (cpl_count),
@@ -304,6 +322,7 @@ module hnt_tx_arb
       .in_beat_i     (in_beat[ClassMsg]),
       .in_meta_i     (in_meta[ClassMsg]),
       .in_seq_i      (in_seq[ClassMsg]),
+      .in_met_i      (in_met[ClassMsg]),
       .mark_a_i      (oldest_p),
       .mark_b_i      (oldest_p),
       .head_any_o    (head_any[ClassMsg]),
@@ -314,6 +333,7 @@ module hnt_tx_arb
       .second_whole_o(second_whole[ClassMsg]),
       .second_meta_o (second_meta[ClassMsg]),
       .second_met_o  (second_met[ClassMsg]),
+      .pair_data_o   (pair_data[ClassMsg]),
       .pop_i         (pop[ClassMsg]),
       .pop_two_i     (pop_two[ClassMsg]),
       .count_o       (msg_count),
@@ -328,9 +348,7 @@ module hnt_tx_arb
   fc_type_e  [Classes-1:0]              head_type;
   logic      [Classes-1:0][DataCrW-1:0] head_data;
   logic      [Classes-1:0]              credit_ok;
-  fc_type_e  [Classes-1:0]              second_type;
-  logic      [Classes-1:0][DataCrW-1:0] second_data;
-  logic      [Classes-1:0][Classes-1:0] pair_credit_ok;
+  logic      [Classes-1:0]              pair_credit_ok;
   logic                                 grant;
   logic      [ ClassW-1:0]              grant_index;
   tx_class_e                            grant_class;
@@ -340,10 +358,8 @@ module hnt_tx_arb
 
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      head_type[c]   = head_meta[c].fc_type;
-      head_data[c]   = head_meta[c].data_credits;
-      second_type[c] = second_meta[c].fc_type;
-      second_data[c] = second_meta[c].data_credits;
+      head_type[c] = head_meta[c].fc_type;
+      head_data[c] = head_meta[c].data_credits;
     end
   end
 
@@ -358,8 +374,7 @@ module hnt_tx_arb
       .head_type_i     (head_type),
       .head_data_i     (head_data),
       .head_ok_o       (credit_ok),
-      .second_type_i   (second_type),
-      .second_data_i   (second_data),
+      .pair_data_i     (pair_data),
       .pair_ok_o       (pair_credit_ok),
       .consume_i       (grant),
       .consume_head_i  (grant_index),
@@ -388,8 +403,9 @@ module hnt_tx_arb
 
   // SECOND TLP OF THE CYCLE
   // A second TLP is chosen only behind a single-lane first, so both can start in one beat.
-  // Its order flags do not count the first as chosen, which can only hold it back, and its
-  // credits are checked behind those of the first.
+  // Its order flags do not count the first as chosen, which can only hold it back. It is
+  // the second head of the same queue, checked against the credits of both, or the head
+  // of a queue of another credit type, checked alone.
   logic [Classes-1:0]              second_order_ok;
   logic [Classes-1:0]              single_lane;
   logic [Classes-1:0][Classes-1:0] pair;
@@ -405,10 +421,9 @@ module hnt_tx_arb
       for (int unsigned c = 0; c < Classes; c++) begin
         if (c == f) begin
           pair[f][c] = single_lane[f] && second_whole[c] && second_order_ok[c]
-                       && pair_credit_ok[f][c] && allowed[c];
+                       && pair_credit_ok[c] && allowed[c];
         end else begin
-          pair[f][c] = single_lane[f] && head_whole[c] && order_ok[c]
-                       && pair_credit_ok[f][c] && allowed[c];
+          pair[f][c] = single_lane[f] && cand[c] && (head_type[c] != head_type[f]);
         end
       end
     end
@@ -496,45 +511,55 @@ module hnt_tx_arb
   assign behind_entry = (second_class == grant_class) ? second_entry[grant_class]
                                                       : head_entry[second_class];
 
-  // Grant FIFO, two in and two out per cycle
+  // Grant FIFO, two in and two out per cycle. It shifts toward entry 0, so the two oldest
+  // grants reach the output stage from flops.
   tx_grant_t [GrantDepth-1:0] grant_mem_q;
-  logic      [     GrantAw:0] grant_wr_q;
-  logic      [     GrantAw:0] grant_rd_q;
-  logic      [     GrantAw:0] grant_count;
+  logic      [     GrantAw:0] grant_count_q;
   logic      [           1:0] out_grant_valid;
   tx_grant_t [           1:0] out_grant;
   logic      [           1:0] out_grant_take;
+  tx_grant_t [GrantDepth-1:0] grant_mem_d;
 
-  assign grant_count = grant_wr_q - grant_rd_q;
-  assign grant_ready = (grant_count <= (GrantAw + 1)'(GrantDepth - 2));
+  assign grant_ready = (grant_count_q <= (GrantAw + 1)'(GrantDepth - 2));
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      out_grant_valid[k] = (grant_count > (GrantAw + 1)'(k));
-      out_grant[k]       = grant_mem_q[GrantAw'(grant_rd_q)+GrantAw'(k)];
+      out_grant_valid[k] = (grant_count_q > (GrantAw + 1)'(k));
+      out_grant[k]       = grant_mem_q[k];
+    end
+  end
+
+  always_comb begin
+    logic [GrantAw:0] kept;
+    kept = grant_count_q - (GrantAw + 1)'(out_grant_take);
+    for (int unsigned i = 0; i < GrantDepth; i++) begin
+      logic [GrantAw+1:0] from;
+      from = (GrantAw + 2)'(i) + (GrantAw + 2)'(out_grant_take);
+      grant_mem_d[i] = grant_mem_q[i];
+      if (from < (GrantAw + 2)'(GrantDepth)) begin
+        grant_mem_d[i] = grant_mem_q[from[GrantAw-1:0]];
+      end
+      if ((GrantAw + 1)'(i) == kept) begin
+        grant_mem_d[i] = first_entry;
+      end else if ((GrantAw + 1)'(i) == kept + 1'b1) begin
+        grant_mem_d[i] = behind_entry;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_wr_q <= '0;
-      grant_rd_q <= '0;
+      grant_count_q <= '0;
     end else if (link_clear) begin
-      grant_wr_q <= '0;
-      grant_rd_q <= '0;
+      grant_count_q <= '0;
     end else begin
-      grant_wr_q <= grant_wr_q + (GrantAw + 1)'(grant) + (GrantAw + 1)'(second);
-      grant_rd_q <= grant_rd_q + (GrantAw + 1)'(out_grant_take);
+      grant_count_q <= grant_count_q - (GrantAw + 1)'(out_grant_take) + (GrantAw + 1)'(grant)
+                       + (GrantAw + 1)'(second);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grant) begin
-      grant_mem_q[GrantAw'(grant_wr_q)] <= first_entry;
-    end
-    if (second) begin
-      grant_mem_q[GrantAw'(grant_wr_q)+1'b1] <= behind_entry;
-    end
+    grant_mem_q <= grant_mem_d;
   end
 
   // OUTPUT STAGE
@@ -762,9 +787,9 @@ module hnt_tx_arb
   second_whole_checked :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset_i)
     second |-> grant && single_lane[grant_class]
-               && ((second_class == grant_class) ? second_whole[second_class]
-                                                 : head_whole[second_class])
-               && pair_credit_ok[grant_class][second_class]);
+               && ((second_class == grant_class)
+                   ? (second_whole[second_class] && pair_credit_ok[second_class])
+                   : (head_whole[second_class] && credit_ok[second_class])));
   // verilog_format: on
   grant_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -773,10 +798,10 @@ module hnt_tx_arb
   assert property (@(posedge clk) disable iff (!rst_n)
     second && fn_reset_i |-> second_class == ClassCpl);
   grant_fifo_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_count <= (GrantAw + 1)'(GrantDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) grant_count_q <= (GrantAw + 1)'(GrantDepth));
   grant_take_held :
   assert property (@(posedge clk) disable iff (!rst_n || link_clear)
-    (GrantAw + 1)'(out_grant_take) <= grant_count);
+    (GrantAw + 1)'(out_grant_take) <= grant_count_q);
 
   // Output framing under wait
   logic frame_bad;

@@ -19,12 +19,11 @@ module hnt_tx_arb_credit
     input  fc_type_e     [Heads-1:0]              head_type_i,
     input  logic         [Heads-1:0][DataCrW-1:0] head_data_i,
     output logic         [Heads-1:0]              head_ok_o,
-    // CHECK OF A SECOND TLP BEHIND EACH HEAD
-    // Entry [f][s] is the head of queue s, or the second head of queue f when s is f.
-    input  fc_type_e     [Heads-1:0]              second_type_i,
-    input  logic         [Heads-1:0][DataCrW-1:0] second_data_i,
-    output logic         [Heads-1:0][  Heads-1:0] pair_ok_o,
+    // CHECK OF THE SECOND HEAD BEHIND THE HEAD OF ITS QUEUE
+    input  logic         [Heads-1:0][DataCrW-1:0] pair_data_i,       // data of both
+    output logic         [Heads-1:0]              pair_ok_o,
     // CONSUME AT CHOICE
+    // Two TLPs chosen in one cycle are of one queue or of two credit types.
     input  logic                                  consume_i,
     input  logic         [HeadW-1:0]              consume_head_i,
     input  logic                                  consume_two_i,
@@ -34,8 +33,6 @@ module hnt_tx_arb_credit
 );
 
   localparam int unsigned Types = 3;
-  localparam logic [HdrCrW-1:0] HdrHalf = HdrCrW'(1) << (HdrCrW - 1);
-  localparam logic [DataCrW-1:0] DataHalf = DataCrW'(1) << (DataCrW - 1);
 
   // LIMIT INPUT REGISTER
   logic        strobe_q;
@@ -100,123 +97,85 @@ module hnt_tx_arb_credit
   end
 
   // SEND CHECK AND HEADROOM AFTER EACH HEAD
-  // The modular rule of the flow-control chapter, one header credit per TLP. The headroom
-  // after a head is ready before the choice, which then only selects it.
+  // The modular rule of the flow-control chapter, one header credit per TLP. A finite
+  // headroom never exceeds the outstanding maximum, and a TLP or a pair needs fewer than
+  // 1,024 data credits, so the rule reduces to short compares. The headroom after a head
+  // is ready before the choice, which then only selects it.
+  localparam int unsigned NeedW = 10;
+
+  function automatic logic data_fits(logic [DataCrW-1:0] avail, logic [NeedW-1:0] need);
+    return (avail[DataCrW-1:NeedW] != '0) || (avail[NeedW-1:0] >= need);
+  endfunction
+
   logic [Heads-1:0][  Types-1:0] head_is;
   logic [Heads-1:0][ HdrCrW-1:0] hdr_after;
   logic [Heads-1:0][DataCrW-1:0] data_after;
+  logic [Heads-1:0][ HdrCrW-1:0] pair_hdr_after;
+  logic [Heads-1:0][DataCrW-1:0] pair_data_after;
 
   always_comb begin
     for (int unsigned h = 0; h < Heads; h++) begin
-      logic [ HdrCrW-1:0] hdr_left;
-      logic [DataCrW-1:0] data_left;
-      logic               hdr_ok;
-      logic               data_ok;
-      hdr_left      = '0;
-      data_left     = '0;
-      hdr_ok        = 1'b0;
-      data_ok       = 1'b0;
-      hdr_after[h]  = '0;
-      data_after[h] = '0;
+      head_ok_o[h]       = 1'b0;
+      pair_ok_o[h]       = 1'b0;
+      hdr_after[h]       = '0;
+      data_after[h]      = '0;
+      pair_hdr_after[h]  = '0;
+      pair_data_after[h] = '0;
       for (int unsigned t = 0; t < Types; t++) begin
         head_is[h][t] = (head_type_i[h] == fc_type_e'(t));
         if (head_is[h][t]) begin
-          hdr_left      = hdr_avail_q[t] - 1'b1;
-          data_left     = data_avail_q[t] - head_data_i[h];
-          hdr_ok        = hdr_inf_q[t] || (hdr_left <= HdrHalf);
-          data_ok       = data_inf_q[t] || (data_left <= DataHalf);
-          hdr_after[h]  = apply[t] ? (hdr_gap[t] - 1'b1) : hdr_left;
-          data_after[h] = apply[t] ? (data_gap[t] - head_data_i[h]) : data_left;
+          head_ok_o[h] = init_seen_q
+                         && (hdr_inf_q[t] || (hdr_avail_q[t] != '0))
+                         && (data_inf_q[t] || data_fits(data_avail_q[t], head_data_i[h][NeedW-1:0]))
+              ;
+          pair_ok_o[h] = init_seen_q
+                         && (hdr_inf_q[t] || (hdr_avail_q[t] > HdrCrW'(1)))
+                         && (data_inf_q[t] || data_fits(data_avail_q[t], pair_data_i[h][NeedW-1:0]))
+              ;
+          hdr_after[h] = apply[t] ? (hdr_gap[t] - 1'b1) : (hdr_avail_q[t] - 1'b1);
+          data_after[h] = apply[t] ? (data_gap[t] - head_data_i[h])
+                                   : (data_avail_q[t] - head_data_i[h]);
+          pair_hdr_after[h] = apply[t] ? (hdr_gap[t] - HdrCrW'(2)) : (hdr_avail_q[t] - HdrCrW'(2));
+          pair_data_after[h] = apply[t] ? (data_gap[t] - pair_data_i[h])
+                                        : (data_avail_q[t] - pair_data_i[h]);
         end
-      end
-      head_ok_o[h] = init_seen_q && (head_is[h] != '0) && hdr_ok && data_ok;
-    end
-  end
-
-  // SEND CHECK AND HEADROOM AFTER EACH PAIR
-  // A second TLP of the same type as the first is checked against the headroom left by
-  // both. One of another type is checked alone.
-  logic [Heads-1:0][Heads-1:0][  Types-1:0] pair_is;
-  logic [Heads-1:0][Heads-1:0]              pair_same;
-  logic [Heads-1:0][Heads-1:0][ HdrCrW-1:0] pair_hdr_after;
-  logic [Heads-1:0][Heads-1:0][DataCrW-1:0] pair_data_after;
-
-  always_comb begin
-    for (int unsigned f = 0; f < Heads; f++) begin
-      for (int unsigned h = 0; h < Heads; h++) begin
-        fc_type_e               second_type;
-        logic     [DataCrW-1:0] second_data;
-        logic     [DataCrW-1:0] both_data;
-        logic     [ HdrCrW-1:0] hdr_left;
-        logic     [DataCrW-1:0] data_left;
-        logic                   hdr_ok;
-        logic                   data_ok;
-        second_type = (h == f) ? second_type_i[f] : head_type_i[h];
-        second_data = (h == f) ? second_data_i[f] : head_data_i[h];
-        pair_same[f][h] = (second_type == head_type_i[f]);
-        both_data = second_data + (pair_same[f][h] ? head_data_i[f] : '0);
-        hdr_left = '0;
-        data_left = '0;
-        hdr_ok = 1'b0;
-        data_ok = 1'b0;
-        pair_hdr_after[f][h] = '0;
-        pair_data_after[f][h] = '0;
-        for (int unsigned t = 0; t < Types; t++) begin
-          pair_is[f][h][t] = (second_type == fc_type_e'(t));
-          if (pair_is[f][h][t]) begin
-            hdr_left = hdr_avail_q[t] - (pair_same[f][h] ? HdrCrW'(2) : HdrCrW'(1));
-            data_left = data_avail_q[t] - both_data;
-            hdr_ok = hdr_inf_q[t] || (hdr_left <= HdrHalf);
-            data_ok = data_inf_q[t] || (data_left <= DataHalf);
-            pair_hdr_after[f][h]  = apply[t] ? (hdr_gap[t] - (pair_same[f][h] ? HdrCrW'(2)
-                                                                               : HdrCrW'(1)))
-                                             : hdr_left;
-            pair_data_after[f][h] = apply[t] ? (data_gap[t] - both_data) : data_left;
-          end
-        end
-        pair_ok_o[f][h] = init_seen_q && (pair_is[f][h] != '0) && hdr_ok && data_ok;
       end
     end
   end
 
   // UPDATE
   // The headroom after the chosen heads is picked by an AND-OR of the decoded choice.
-  // Written as an indexed select, synthesis shares one subtractor behind the late choice.
-  logic [Heads-1:0]              consume_hot;
-  logic [Heads-1:0][  Heads-1:0] consume_pair;
+  logic [Heads-1:0]              first_hot;
+  logic [Heads-1:0]              pair_hot;
+  logic [Heads-1:0]              second_hot;
   logic [Types-1:0]              consume_is;
   logic [Types-1:0][ HdrCrW-1:0] hdr_chosen;
   logic [Types-1:0][DataCrW-1:0] data_chosen;
 
   always_comb begin
-    for (int unsigned f = 0; f < Heads; f++) begin
-      consume_hot[f] = consume_i && !consume_two_i && (consume_head_i == HeadW'(f));
-      for (int unsigned h = 0; h < Heads; h++) begin
-        consume_pair[f][h] = consume_i && consume_two_i && (consume_head_i == HeadW'(f))
-                             && (consume_second_i == HeadW'(h));
-      end
+    for (int unsigned h = 0; h < Heads; h++) begin
+      logic is_first;
+      logic is_second;
+      is_first      = consume_i && (consume_head_i == HeadW'(h));
+      is_second     = consume_i && consume_two_i && (consume_second_i == HeadW'(h));
+      pair_hot[h]   = is_first && is_second;
+      first_hot[h]  = is_first && !is_second;
+      second_hot[h] = is_second && !is_first;
     end
     for (int unsigned t = 0; t < Types; t++) begin
       consume_is[t]  = 1'b0;
       hdr_chosen[t]  = '0;
       data_chosen[t] = '0;
-      for (int unsigned f = 0; f < Heads; f++) begin
-        consume_is[t] = consume_is[t] | (consume_hot[f] & head_is[f][t]);
-        hdr_chosen[t] = hdr_chosen[t] | ({HdrCrW{consume_hot[f] & head_is[f][t]}} & hdr_after[f]);
-        data_chosen[t] = data_chosen[t]
-                         | ({DataCrW{consume_hot[f] & head_is[f][t]}} & data_after[f]);
-        for (int unsigned h = 0; h < Heads; h++) begin
-          // The second's headroom covers the first when both are of this type.
-          logic second_here;
-          logic first_only;
-          second_here = consume_pair[f][h] & pair_is[f][h][t];
-          first_only = consume_pair[f][h] & head_is[f][t] & !pair_is[f][h][t];
-          consume_is[t] = consume_is[t] | second_here | first_only;
-          hdr_chosen[t] = hdr_chosen[t] | ({HdrCrW{second_here}} & pair_hdr_after[f][h])
-                          | ({HdrCrW{first_only}} & hdr_after[f]);
-          data_chosen[t] = data_chosen[t] | ({DataCrW{second_here}} & pair_data_after[f][h])
-                           | ({DataCrW{first_only}} & data_after[f]);
-        end
+      for (int unsigned h = 0; h < Heads; h++) begin
+        logic single;
+        logic both;
+        single = (first_hot[h] || second_hot[h]) && head_is[h][t];
+        both = pair_hot[h] && head_is[h][t];
+        consume_is[t] = consume_is[t] | single | both;
+        hdr_chosen[t] = hdr_chosen[t] | ({HdrCrW{single}} & hdr_after[h])
+                        | ({HdrCrW{both}} & pair_hdr_after[h]);
+        data_chosen[t] = data_chosen[t] | ({DataCrW{single}} & data_after[h])
+                         | ({DataCrW{both}} & pair_data_after[h]);
       end
     end
   end
@@ -284,19 +243,17 @@ module hnt_tx_arb_credit
   always_comb begin
     hdr_taken  = '0;
     data_taken = '0;
-    if (consume_i) begin
-      hdr_taken[head_type_i[consume_head_i]]  = HdrCrW'(1);
-      data_taken[head_type_i[consume_head_i]] = head_data_i[consume_head_i];
-    end
-    if (consume_i && consume_two_i) begin
-      if (consume_second_i == consume_head_i) begin
-        hdr_taken[second_type_i[consume_head_i]] = hdr_taken[second_type_i[consume_head_i]] + 1'b1;
-        data_taken[second_type_i[consume_head_i]] = data_taken[second_type_i[consume_head_i]]
-                                                    + second_data_i[consume_head_i];
-      end else begin
-        hdr_taken[head_type_i[consume_second_i]] = hdr_taken[head_type_i[consume_second_i]] + 1'b1;
-        data_taken[head_type_i[consume_second_i]] = data_taken[head_type_i[consume_second_i]]
-                                                    + head_data_i[consume_second_i];
+    if (consume_i && consume_two_i && (consume_second_i == consume_head_i)) begin
+      hdr_taken[head_type_i[consume_head_i]]  = HdrCrW'(2);
+      data_taken[head_type_i[consume_head_i]] = pair_data_i[consume_head_i];
+    end else begin
+      if (consume_i) begin
+        hdr_taken[head_type_i[consume_head_i]]  = HdrCrW'(1);
+        data_taken[head_type_i[consume_head_i]] = head_data_i[consume_head_i];
+      end
+      if (consume_i && consume_two_i) begin
+        hdr_taken[head_type_i[consume_second_i]]  = HdrCrW'(1);
+        data_taken[head_type_i[consume_second_i]] = head_data_i[consume_second_i];
       end
     end
   end
@@ -322,14 +279,26 @@ module hnt_tx_arb_credit
           && (data_avail_q[t] == $past(data_avail_q[t] - data_taken[t])));
     // verilog_format: on
   end
+  need_short :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    consume_i |-> (head_data_i[consume_head_i] < DataCrW'(1 << NeedW))
+                  && (!consume_two_i || (head_data_i[consume_second_i] < DataCrW'(1 << NeedW)))
+                  && (!consume_two_i || (consume_second_i != consume_head_i)
+                      || (pair_data_i[consume_head_i] < DataCrW'(1 << NeedW))));
   consume_initialized :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i) consume_i |-> init_seen_q);
   consume_checked :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     consume_i |-> head_ok_o[consume_head_i]);
+  // verilog_format: off
   consume_two_checked :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    consume_two_i |-> consume_i && pair_ok_o[consume_head_i][consume_second_i]);
+    consume_two_i
+    |-> consume_i && ((consume_second_i == consume_head_i)
+                      ? pair_ok_o[consume_head_i]
+                      : (head_ok_o[consume_second_i]
+                         && (head_type_i[consume_second_i] != head_type_i[consume_head_i]))));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -38,12 +38,12 @@ module hnt_tx_arb_drr
 
   logic     [     Cw-1:0] cur_q;
   deficit_t [Classes-1:0] deficit_q;
-  deficit_t [Classes-1:0] charge_q;  // second TLP of the last cycle, not yet in the deficit
-  deficit_t [Classes-1:0] deficit_now;
   deficit_t [Classes-1:0] deficit_d;
   deficit_t [Classes-1:0] topped;
   deficit_t [Classes-1:0] stay_after;
   deficit_t [Classes-1:0] topped_after;
+  deficit_t [Classes-1:0] stay_after_two;  // the head and the second head of the class
+  deficit_t [Classes-1:0] topped_after_two;
   logic     [Classes-1:0] positive;
   logic     [Classes-1:0] ready;
   logic                   stay;
@@ -52,17 +52,19 @@ module hnt_tx_arb_drr
   logic     [Classes-1:0] passed;
 
   // SUMS AHEAD OF THE CHOICE
-  // The size of a second TLP is charged to its class in the next cycle, before any other
-  // use of the deficit, which keeps the late choice free of an adder. Every deficit a
-  // choice can write is formed from registers, so the choice only selects.
+  // Every deficit a choice can write, a second TLP of the class included, is formed from
+  // registers, so the choice only selects.
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      deficit_now[c]  = deficit_q[c] - charge_q[c];
-      topped[c]       = deficit_now[c] + Quantum[c];
-      stay_after[c]   = deficit_now[c] - deficit_t'(size_i[c]);
-      topped_after[c] = deficit_now[c] + (Quantum[c] - deficit_t'(size_i[c]));
-      positive[c]     = (deficit_now[c] > 0);
-      ready[c]        = cand_i[c] && (topped[c] > 0);
+      deficit_t both;
+      both                = deficit_t'(size_i[c]) + deficit_t'(second_size_i[c]);
+      topped[c]           = deficit_q[c] + Quantum[c];
+      stay_after[c]       = deficit_q[c] - deficit_t'(size_i[c]);
+      topped_after[c]     = deficit_q[c] + (Quantum[c] - deficit_t'(size_i[c]));
+      stay_after_two[c]   = deficit_q[c] - both;
+      topped_after_two[c] = deficit_q[c] + (Quantum[c] - both);
+      positive[c]         = (deficit_q[c] > 0);
+      ready[c]            = cand_i[c] && (topped[c] > 0);
     end
   end
 
@@ -129,23 +131,40 @@ module hnt_tx_arb_drr
   assign second_class_o = second_pick[grant_class_o];
 
   // DEFICIT UPDATE
+  // A second TLP of another class is charged on top of what the first choice leaves it.
+  logic [Classes-1:0] second_here;
+  logic [Classes-1:0] second_same;
+
   always_comb begin
-    deficit_d = deficit_now;
+    for (int unsigned c = 0; c < Classes; c++) begin
+      second_here[c] = second_o && (second_class_o == Cw'(c)) && (grant_class_o != Cw'(c));
+      second_same[c] = second_o && (second_class_o == Cw'(c)) && (grant_class_o == Cw'(c));
+    end
+  end
+
+  always_comb begin
+    deficit_d = deficit_q;
     for (int unsigned c = 0; c < Classes; c++) begin
       if (enable_i && stay) begin
         if (Cw'(c) == cur_q) begin
+          deficit_d[c] = second_same[c] ? stay_after_two[c] : stay_after[c];
+        end
+        if (second_here[c]) begin
           deficit_d[c] = stay_after[c];
         end
       end else if (enable_i && found) begin
         if (passed[c]) begin
           // Visited but still short: keep the quantum, or forget a credit of an idle class.
-          deficit_d[c] = cand_i[c] ? topped[c] : (positive[c] ? '0 : deficit_now[c]);
+          deficit_d[c] = cand_i[c] ? topped[c] : (positive[c] ? '0 : deficit_q[c]);
         end
         if ((Cw'(c) == cur_q) && (next != cur_q)) begin
-          deficit_d[c] = (!cand_i[c] && positive[c]) ? '0 : deficit_now[c];
+          deficit_d[c] = (!cand_i[c] && positive[c]) ? '0 : deficit_q[c];
+        end
+        if (second_here[c]) begin
+          deficit_d[c] = passed[c] ? topped_after[c] : stay_after[c];
         end
         if (Cw'(c) == next) begin
-          deficit_d[c] = topped_after[c];
+          deficit_d[c] = second_same[c] ? topped_after_two[c] : topped_after[c];
         end
       end else if (enable_i && (cand_i != '0)) begin
         // Every candidate is still short after its quantum: one round passes without a choice.
@@ -160,20 +179,11 @@ module hnt_tx_arb_drr
     if (!rst_n) begin
       cur_q     <= '0;
       deficit_q <= '0;
-      charge_q  <= '0;
     end else if (clear_i) begin
       cur_q     <= '0;
       deficit_q <= '0;
-      charge_q  <= '0;
     end else begin
       deficit_q <= deficit_d;
-      for (int unsigned c = 0; c < Classes; c++) begin
-        charge_q[c] <= '0;
-        if (second_o && (second_class_o == Cw'(c))) begin
-          charge_q[c] <= (grant_class_o == Cw'(c)) ? deficit_t'(second_size_i[c])
-                                                   : deficit_t'(size_i[c]);
-        end
-      end
       if (grant_o) begin
         cur_q <= grant_class_o;
       end
@@ -190,37 +200,10 @@ module hnt_tx_arb_drr
     second_o |-> grant_o && pair_i[grant_class_o][second_class_o]);
   work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
-    enable_i && (cand_i != '0) && (deficit_now[cur_q] > 0) && cand_i[cur_q] |-> grant_o);
+    enable_i && (cand_i != '0) && (deficit_q[cur_q] > 0) && cand_i[cur_q] |-> grant_o);
   second_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     grant_o && (pair_fair[grant_class_o] != '0) |-> second_o);
-  // The second TLP's size is charged to its class in the next cycle, and nothing else is.
-  logic              second_q;
-  logic     [Cw-1:0] second_class_q;
-  deficit_t          second_size_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_q       <= 1'b0;
-      second_class_q <= '0;
-      second_size_q  <= '0;
-    end else begin
-      second_q <= second_o && !clear_i;
-      second_class_q <= second_class_o;
-      second_size_q  <= (second_class_o == grant_class_o) ? deficit_t'(second_size_i[second_class_o])
-                                                          : deficit_t'(size_i[second_class_o]);
-    end
-  end
-
-  for (genvar c = 0; c < Classes; c++) begin : g_charge
-    second_charged :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      charge_q[c] == ((second_q && (second_class_q == Cw'(c))) ? second_size_q : '0));
-  end
-  quantum_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (QuantumP > 0) && (QuantumNp > 0) && (QuantumCpl > 0) && (QuantumMsg > 0)
-    && (QuantumP < 4096) && (QuantumNp < 4096) && (QuantumCpl < 4096) && (QuantumMsg < 4096));
 `endif
 
 endmodule

@@ -11,42 +11,44 @@ module hnt_tx_arb_queue
     localparam int unsigned Ew = $clog2(Entries),
     localparam int unsigned StoreW = StoreDw * DwW
 ) (
-    input  logic                      clk,
+    input  logic                       clk,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions' disable iff reads rst_n as a plain signal, which is no
     // synchronous use in logic.
-    input  logic                      rst_n,
+    input  logic                       rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                      clear_i,
-    input  logic                      drop_i,
+    input  logic                       clear_i,
+    input  logic                       drop_i,
     // WRITE
-    input  logic                      in_valid_i,
-    output logic                      in_ready_o,
-    input  hnt_tx_beat_t              in_beat_i,
-    input  hnt_tx_meta_t              in_meta_i,
-    input  logic         [TxSeqW-1:0] in_seq_i,
+    input  logic                       in_valid_i,
+    output logic                       in_ready_o,
+    input  hnt_tx_beat_t               in_beat_i,
+    input  hnt_tx_meta_t               in_meta_i,
+    input  logic         [ TxSeqW-1:0] in_seq_i,
+    input  logic                       in_met_i,        // order met for a TLP that starts now
     // ORDER MARKS
-    input  logic         [TxSeqW-1:0] mark_a_i,
-    input  logic         [TxSeqW-1:0] mark_b_i,
+    input  logic         [ TxSeqW-1:0] mark_a_i,
+    input  logic         [ TxSeqW-1:0] mark_b_i,
     // HEAD
-    output logic                      head_any_o,
-    output logic                      head_whole_o,
-    output hnt_tx_meta_t              head_meta_o,
-    output logic         [TxSeqW-1:0] head_seq_o,
-    output logic                      head_met_o,
+    output logic                       head_any_o,
+    output logic                       head_whole_o,
+    output hnt_tx_meta_t               head_meta_o,
+    output logic         [ TxSeqW-1:0] head_seq_o,
+    output logic                       head_met_o,
     // SECOND HEAD
-    output logic                      second_whole_o,
-    output hnt_tx_meta_t              second_meta_o,
-    output logic                      second_met_o,
-    input  logic                      pop_i,
-    input  logic                      pop_two_i,       // the second head leaves with the head
-    output logic         [      Ew:0] count_o,
-    output logic         [      Ew:0] dropped_o,
-    output logic                      empty_o,
+    output logic                       second_whole_o,
+    output hnt_tx_meta_t               second_meta_o,
+    output logic                       second_met_o,
+    output logic         [DataCrW-1:0] pair_data_o,     // data credits of the head and the second
+    input  logic                       pop_i,
+    input  logic                       pop_two_i,       // the second head leaves with the head
+    output logic         [       Ew:0] count_o,
+    output logic         [       Ew:0] dropped_o,
+    output logic                       empty_o,
     // BEAT STREAM
-    output logic         [       1:0] beat_valid_o,    // the next two beats
-    output beat_t        [       1:0] beat_data_o,
-    input  logic         [       1:0] beat_take_i      // beats taken, 0 to 2
+    output logic         [        1:0] beat_valid_o,    // the next two beats
+    output beat_t        [        1:0] beat_data_o,
+    input  logic         [        1:0] beat_take_i      // beats taken, 0 to 2
 );
 
   typedef logic [Aw:0] ptr_t;
@@ -88,7 +90,6 @@ module hnt_tx_arb_queue
   logic                       end_entry;
   logic                       drop_now;
   ptr_t                       drop_to;
-  logic                       trim;
 
   assign count = tail_q - head_q;
   assign head_idx = head_q[Ew-1:0];
@@ -155,7 +156,7 @@ module hnt_tx_arb_queue
     end
   end
 
-  assign met_in       = seq_reached(mark_a_i, in_seq_i) && seq_reached(mark_b_i, in_seq_i);
+  assign met_in       = in_met_i;
   assign second_idx   = head_idx + 1'b1;
   assign head_met_o   = head_met_q;
   assign second_met_o = second_met_q;
@@ -222,19 +223,35 @@ module hnt_tx_arb_queue
     end
   end
 
+  // The data credits of each two neighbours are summed before the pop selects.
+  logic [        2:0][DataCrW-1:0] ahead_pair;
+  logic [DataCrW-1:0]              pair_data_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      ahead_pair[k] = ahead_meta[k].data_credits + ahead_meta[k+1].data_credits;
+    end
+  end
+
+  assign pair_data_o = pair_data_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_met_q   <= 1'b0;
       second_met_q <= 1'b0;
+      pair_data_q  <= '0;
     end else if (pop_two_i) begin
       head_met_q   <= ahead_met[2];
       second_met_q <= ahead_met[3];
+      pair_data_q  <= ahead_pair[2];
     end else if (pop_i) begin
       head_met_q   <= ahead_met[1];
       second_met_q <= ahead_met[2];
+      pair_data_q  <= ahead_pair[1];
     end else begin
       head_met_q   <= ahead_met[0];
       second_met_q <= ahead_met[1];
+      pair_data_q  <= ahead_pair[0];
     end
   end
 
@@ -313,8 +330,27 @@ module hnt_tx_arb_queue
   // BEAT RAM
   // With two read ports the RAM is kept twice, so two beats of one class can be read in a
   // cycle, and two TLPs of one class can start in every beat.
+  // Each copy has its own write pointer register, so the pointer that sets the ready of the
+  // queue drives no RAM.
   logic [ReadPorts-1:0]             port_read;
   logic [ReadPorts-1:0][StoreW-1:0] port_rdata;
+  logic [ReadPorts-1:0][    Aw-1:0] port_waddr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_waddr_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < ReadPorts; port++) begin
+        if (clear_i) begin
+          port_waddr_q[port] <= '0;
+        end else if (drop_now) begin
+          port_waddr_q[port] <= drop_to[Aw-1:0];
+        end else if (push_beat) begin
+          port_waddr_q[port] <= port_waddr_q[port] + 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar port = 0; port < ReadPorts; port++) begin : g_port
     hnt_ram_1r1w #(
@@ -323,7 +359,7 @@ module hnt_tx_arb_queue
     ) u_ram (
         .clk    (clk),
         .we_i   (push_beat),
-        .waddr_i(wr_q[Aw-1:0]),
+        .waddr_i(port_waddr_q[port]),
         .wdata_i(in_beat_i.data[StoreW-1:0]),
         .re_i   (port_read[port]),
         .raddr_i(rd_q[Aw-1:0] + Aw'(port)),
@@ -335,14 +371,9 @@ module hnt_tx_arb_queue
   // The next two beats are shown from the hold registers and the beats read in the last
   // cycle. Reads run ahead until two beats wait.
   logic [       1:0] occupied;
-  logic [       1:0] left_after;
-  ptr_t              cons_next;
-  ptr_t              room_to_drop;
-  ptr_t              readable;
-  logic [       1:0] kept;
   logic [       1:0] reads;
-  logic [StoreW-1:0] fresh        [2];
-  logic [StoreW-1:0] view         [2];
+  logic [StoreW-1:0] fresh    [2];
+  logic [StoreW-1:0] view     [2];
 
   assign fresh[0] = port_rdata[0];
   assign fresh[1] = port_rdata[ReadPorts-1];
@@ -358,25 +389,44 @@ module hnt_tx_arb_queue
     end
   end
 
-  // A drop cuts the waiting beats at the drop point, and reads stop there.
-  assign cons_next    = cons_q + ptr_t'(beat_take_i);
-  assign left_after   = occupied - beat_take_i;
-  assign room_to_drop = drop_to - cons_next;
-  assign trim         = drop_now && (room_to_drop < ptr_t'(left_after));
-  assign kept         = trim ? 2'(room_to_drop) : left_after;
-  assign readable     = (drop_now ? drop_to : wr_q) - rd_q;
+  // A drop cuts the waiting beats at the drop point, and reads stop there. The outcome of
+  // every take count is formed ahead, and the take only selects, because it comes late
+  // from the output stage.
+  logic [2:0][1:0] kept_by;
+  logic [2:0][1:0] reads_by;
+  logic [2:0]      trim_by;
+  ptr_t [2:0]      cons_by;
+  ptr_t [2:0]      rd_by;
+  ptr_t            readable;
+
+  assign readable = (drop_now ? drop_to : wr_q) - rd_q;
 
   always_comb begin
-    reads = 2'd2 - left_after;
-    if (reads > 2'(ReadPorts)) begin
-      reads = 2'(ReadPorts);
+    for (int unsigned k = 0; k < 3; k++) begin
+      logic [1:0] left;
+      ptr_t       room;
+      left        = occupied - 2'(k);
+      cons_by[k]  = cons_q + ptr_t'(k);
+      room        = drop_to - cons_by[k];
+      trim_by[k]  = drop_now && (room < ptr_t'(left));
+      kept_by[k]  = trim_by[k] ? 2'(room) : left;
+      reads_by[k] = 2'd2 - left;
+      if (reads_by[k] > 2'(ReadPorts)) begin
+        reads_by[k] = 2'(ReadPorts);
+      end
+      if (ptr_t'(reads_by[k]) > readable) begin
+        reads_by[k] = 2'(readable);
+      end
+      if (clear_i || trim_by[k] || (2'(k) > occupied)) begin
+        reads_by[k] = '0;
+      end
+      rd_by[k] = trim_by[k] ? (cons_by[k] + ptr_t'(kept_by[k])) : (rd_q + ptr_t'(reads_by[k]));
     end
-    if (ptr_t'(reads) > readable) begin
-      reads = 2'(readable);
-    end
-    if (clear_i || trim) begin
-      reads = '0;
-    end
+  end
+
+  assign reads = reads_by[beat_take_i];
+
+  always_comb begin
     for (int unsigned port = 0; port < ReadPorts; port++) begin
       port_read[port] = (reads > 2'(port));
     end
@@ -402,14 +452,10 @@ module hnt_tx_arb_queue
         wr_q <= wr_q + 1'b1;
       end
 
-      cons_q       <= cons_next;
+      cons_q       <= cons_by[beat_take_i];
       fresh_q      <= reads;
-      hold_count_q <= kept;
-      if (trim) begin
-        rd_q <= cons_next + ptr_t'(kept);
-      end else begin
-        rd_q <= rd_q + ptr_t'(reads);
-      end
+      hold_count_q <= kept_by[beat_take_i];
+      rd_q         <= rd_by[beat_take_i];
     end
   end
 
