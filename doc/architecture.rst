@@ -156,12 +156,51 @@ is stored whole, its credits suffice and:
 * read: both posted queues' oldest unchosen TLPs are not older than its stamp
 * completion without RO: as a read
 
+Each queue keeps its two oldest entries in registers (the head and the second
+head), with their order flags. The flags are formed one cycle ahead from the
+oldest unchosen sequence numbers of that cycle, for every entry that a pop can
+bring to the front, and the pop only selects among them. A flag one cycle old
+is never ahead of the present marks, so it can only hold a TLP back for a
+cycle (a read right behind a posted TLP chosen in the previous cycle).
+
 Deficit round robin chooses among eligible heads with a quantum per class in
-DWs. The output stage packs TLPs at lane boundaries and drives a registered
-output with a skid, so ``tx_wait`` reaches one register only. A read's tag is
-reported on ``rd_sent_*`` when its last beat transfers. ``drain_mark_i`` marks
-the TLPs queued so far, and ``drain_done_o`` rises when all of them have
-transferred.
+DWs. When the chosen TLP fits one lane (at most 8 DWs), a second TLP is chosen
+in the same cycle from the second head of the same class or the head of
+another class:
+
+* its order flags are those of the cycle, which do not count the first TLP as
+  chosen, so a second never passes anything that the first would have to
+  wait for
+* a second head of the same queue is checked against the credits of both
+  (the queue keeps the sum of their data credits in a register), and the head
+  of another queue only if it is of another credit type, checked alone (so P
+  and Msg heads never pair)
+* it is searched in round-robin order after the first class, the first class
+  last, among classes whose deficit stays positive after the first (same
+  class) or with one quantum added (other classes)
+* its size is charged to its class deficit in the same cycle, on top of what
+  the first choice leaves that class
+
+The second TLP behind every possible first class, and every deficit and
+credit headroom the pair can leave, is formed from registers in parallel with
+the first choice, which only selects. Both grants enter a four-entry grant
+FIFO that takes and gives two per cycle and shifts toward its output, so the
+output stage reads the two oldest grants from flops.
+
+Credits are checked with the modular rule reduced to short compares: a finite
+headroom never exceeds the outstanding maximum (127 headers, 2,047 data
+credits), so a head fits when the header headroom is not zero and its data
+credits (fewer than 1,024, as for a pair) are not above the data headroom.
+
+The output stage packs TLPs at lane boundaries and drives a registered output
+with a skid, so ``tx_wait`` reaches one register only. A TLP that starts and
+ends in lane 0 is followed in lane 1 of the same beat by the next grant. The
+NP, Cpl and Msg queues keep their beat RAM twice, so two beats of one class
+can be read per cycle, and each queue shows its next two beats from two hold
+registers. The P queue reads one beat per cycle. Every read that starts is
+reported on ``rd_sent_*`` when its beat transfers, two per beat with slot 0
+the older. ``drain_mark_i`` marks the TLPs queued so far, and ``drain_done_o``
+rises when all of them have transferred. A link reset ends a drain at once.
 
 On ``fn_reset_i`` the P, NP and Msg queues drop every TLP not yet chosen,
 while a TLP already chosen (its credits consumed) is still sent. The Cpl queue

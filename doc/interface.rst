@@ -107,7 +107,16 @@ DLL transmit
 The block sends each TLP as consecutive beats with no idle beat inside a TLP
 (``tx_valid`` stays high from the start beat to the end beat). Starts are at
 DW 0 or DW 8, and a TLP that ends in lane 0 may be followed by a start in lane
-1 of the same beat. The block never sends a TD bit or digest.
+1 of the same beat. A beat can therefore carry two starts (``tx_sop`` equal
+to 2'b11): a TLP of at most 8 DWs that starts and ends in lane 0, and the next
+TLP in lane 1, of the same class or another (two reads, two short completions,
+a message and a read, a read and a completion). The TLP in lane 1 is the later
+of the two in the order rules below. The block never sends a TD bit or digest.
+
+A beat held by ``tx_wait`` is held whole, with both of its starts, and
+transfers once. The credits of the TLPs of one beat are counted in lane order,
+so the TLP in lane 1 is sent only if its credits are left after the TLP in
+lane 0.
 
 Credit path
 ~~~~~~~~~~~

@@ -1002,10 +1002,11 @@ module tb_hnt_tx_arb;
   endtask
 
   // Reads and short TLPs queued while no credit limit is known start two per beat once the
-  // limits arrive. The header limit of the last step lets exactly three reads go.
+  // limits arrive. The header limit of step 4 lets exactly three reads go, and the data
+  // limit of step 5 exactly one completion of two data credits, where a pair would need four.
   task automatic run_pairs();
     int  kinds;
-    kinds = 5;
+    kinds = 6;
     gap_pct = 0;
     for (int kind = 0; kind < kinds; kind++) begin
       int  first;
@@ -1048,28 +1049,41 @@ module tb_hnt_tx_arb;
             queue_tlp(ClsCpl, rand_range(3, 8), ($urandom_range(1) == 0));
           end
         end
-        default: begin
+        4: begin
           name = "np_exact";
           first = ClsNp;
           second = ClsNp;
           for (int i = 0; i < 8; i++) queue_tlp(ClsNp, 4, 1'b0);
+        end
+        default: begin
+          name = "cpl_data_exact";
+          first = ClsCpl;
+          second = ClsCpl;
+          for (int i = 0; i < 6; i++) queue_tlp(ClsCpl, 8, 1'b0);
         end
       endcase
       // every TLP stored whole before the limits come
       repeat (60) @(posedge clk);
       starts0 = starts_total;
       beats0  = beats_total;
-      if (kind == kinds - 1) send_fc(100, 2000, 3, 0, 100, 2000);
+      if (kind == 4) send_fc(100, 2000, 3, 0, 100, 2000);
+      else if (kind == 5) send_fc(100, 2000, 100, 0, 100, 3);
       else send_fc(100, 2000, 100, 0, 100, 2000);
       repeat (60) @(posedge clk);
       per_beat = real'(starts_total - starts0) / real'(beats_total - beats0);
       seen = pair_seen[first][second] + pair_seen[second][first];
       $display("FIGURE tx_arb_pair_%s two_start_beats %0d short_tlps_per_beat %0.2f", name, seen,
                per_beat);
-      if (seen == 0) fail($sformatf("no beat with two starts for pair %s", name));
-      if (kind == kinds - 1) begin
+      // the data limit of step 5 leaves room for one completion, not a pair
+      if (seen == 0 && kind != 5) fail($sformatf("no beat with two starts for pair %s", name));
+      if (kind == 4) begin
         if (class_left(ClsNp) != 5) fail($sformatf("%0d reads left, 5 expected", class_left(ClsNp)));
         grant_more(10, 0);
+      end else if (kind == 5) begin
+        if (class_left(ClsCpl) != 5) begin
+          fail($sformatf("%0d completions left, 5 expected", class_left(ClsCpl)));
+        end
+        grant_more(10, 20);
       end else if (wait_pct == 0 && per_beat < 1.5) begin
         fail($sformatf("short TLPs per beat %0.2f while queued", per_beat));
       end
