@@ -32,6 +32,34 @@
 
   logic            rv_rd_gate;
 
+  // Reset edges: the fourth edge sampling rst_n high, and the first sampling fc_link_up high
+  // after it was sampled low
+  int unsigned     rv_rst_high_edges;
+  longint          rv_rst_e4 = -1;
+  longint          rv_link_edge = -1;
+  bit              rv_link_seen_low;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rv_rst_high_edges = 0;
+      rv_rst_e4 = -1;
+    end else begin
+      rv_rst_high_edges++;
+      if (rv_rst_high_edges == 4) rv_rst_e4 = cycle;
+    end
+    if (!fc_link_up) rv_link_seen_low = 1;
+    else if (rv_link_seen_low) begin
+      rv_link_seen_low = 0;
+      rv_link_edge = cycle;
+    end
+  end
+
+  // First edge at which a port may take a transfer after rst_n or link down
+  function automatic longint rv_first_edge(bit after_rst);
+    if (after_rst && rv_rst_e4 > rv_link_edge + 1) return rv_rst_e4;
+    return rv_link_edge + 1;
+  endfunction
+
   function automatic bit rv_is_read_dw0(logic [31:0] dw0);
     return dw0[7:5] inside {Fmt3DwNoData, Fmt4DwNoData} && dw0[4:0] == TypeMem;
   endfunction
@@ -855,13 +883,22 @@
     rv_first_accept = 0;
   endtask
 
-  task automatic rv_first_cycle_read(string which, longint end_edge, int unsigned id);
+  // An end edge of -1 means the exact edge after rst_n or link down; otherwise the read may be
+  // taken in the acknowledge cycle of the FLR (end_edge) or the cycle after it.
+  task automatic rv_first_cycle_read(string which, longint end_edge, int unsigned id, bit after_rst);
     longint start;
+    longint latest;
     start = cycle;
     while (rv_first_accept == 0 && cycle - start < 2000) @(posedge clk);
-    $display("after %s: read request taken %0d cycles after the reset end", which,
-             rv_first_accept - end_edge);
-    if (rv_first_accept == 0 || rv_first_accept > end_edge + 1 || rv_first_accept < end_edge)
+    if (end_edge < 0) begin
+      end_edge = rv_first_edge(after_rst);
+      latest = end_edge;
+    end else begin
+      latest = end_edge + 1;
+    end
+    $display("after %s: read request taken at edge %0d, allowed %0d to %0d", which,
+             rv_first_accept, end_edge, latest);
+    if (rv_first_accept == 0 || rv_first_accept > latest || rv_first_accept < end_edge)
       tb_fail($sformatf("after %s the read request was not taken in the first cycle", which));
     drain(20_000);
     if (rv_watch_beats[id] == 0 || rv_watch_err[id] != 0)
@@ -891,15 +928,15 @@
     repeat (gap) @(posedge clk);
     rm.loose = 0;
     fn_in_reset = 0;
-    end_edge = cycle + 1;
     link_up(partner_credits(0));
     begin
       longint start;
       start = cycle;
       while (rv_first_accept == 0 && cycle - start < 2000) @(posedge clk);
-      $display("after rst_n and link up %0d cycles later: read request taken %0d cycles after the reset end",
-               gap, rv_first_accept - end_edge);
-      if (rv_first_accept == 0 || rv_first_accept > end_edge + 1 || rv_first_accept < end_edge)
+      end_edge = rv_first_edge(1);
+      $display("after rst_n and link up %0d cycles later: read request taken at edge %0d, first allowed edge %0d",
+               gap, rv_first_accept, end_edge);
+      if (rv_first_accept != end_edge)
         tb_fail($sformatf("after rst_n and link up %0d cycles later the read request was not taken in the first cycle",
                           gap));
       while (!rm.dma_idle() && cycle - start < 5000) @(posedge clk);
@@ -943,9 +980,8 @@
     cfg_change(cfg_base, "initial", lat);
     rm.loose = 0;
     fn_in_reset = 0;
-    end_edge = cycle + 1;
     link_up(partner_credits(0));
-    rv_first_cycle_read("rst_n and link up", end_edge, id);
+    rv_first_cycle_read("rst_n and link up", -1, id, 1);
 
     // FLR with reads in flight
     for (int k = 0; k < 8; k++) dma_read(RdRegionLow + 64'hFC_0000 + 64'h200 * k, 512, k % 4, 0, 0);
@@ -963,7 +999,7 @@
     end_edge = cycle;
     rm.loose = 0;
     fn_in_reset = 0;
-    rv_first_cycle_read("FLR", end_edge, id);
+    rv_first_cycle_read("FLR", end_edge, id, 0);
 
     // Link down with reads in flight
     for (int k = 0; k < 8; k++) dma_read(RdRegionHigh + 64'hFC_0000 + 64'h200 * k, 512, k % 4, 0, 0);
@@ -976,9 +1012,8 @@
     rv_offer_read(id, RdRegionHigh + 64'hFE_0000 + 3);
     rm.loose = 0;
     fn_in_reset = 0;
-    end_edge = cycle + 1;
     link_up(partner_credits(0));
-    rv_first_cycle_read("link down", end_edge, id);
+    rv_first_cycle_read("link down", -1, id, 0);
     min_checks = 30;
   endtask
 
