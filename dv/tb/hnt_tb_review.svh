@@ -332,111 +332,129 @@
   // ====================================================================
   // AB-2: MESSAGE AFTER THE LAST BEAT OF A WRITE
 
-  task automatic test_ab2_msg_after_write(int unsigned len);
-    int unsigned exercised;
-    int unsigned rounds;
-    longint min_gap;
-    int mark;
-    hnt_msg_t m;
-    rounds = 8;
-    exercised = 0;
-    min_gap = 1_000_000;
+  // Write data beats and the message taken, by cycle
+  longint rv_wr_beat_cycle[$];
+  longint rv_msg_accept;
 
-    // Message taken in the cycle after the write's last beat
-    for (int r = 0; r < rounds; r++) begin
-      longint unsigned a;
-      longint last_edge;
-      longint accept_edge;
-      longint start;
-      int msg_at;
-      int first;
-      int last;
-      int unsigned bytes;
-      a = ((r % 2) ? WrRegionHigh : WrRegionLow) + 64'h90_0000 + 64'h2_0000 * r + (13 * r) % 64;
-      tx_wait_pct = (r >= rounds / 2) ? 30 : 0;
-      mark = tx_log.size();
-      #1 force msg_tx_valid = 1'b0;
-      app_msg(MsgVendor0, 3'b000, r % 2);
-      m = msg_tx_q[msg_tx_q.size()-1];
-      dma_write(a, len, 0, 0);
-      start = cycle;
-      last_edge = -1;
-      while (last_edge < 0 && cycle - start < 5000) begin
-        @(posedge clk);
-        if (dma_wr_data_valid && dma_wr_data_ready && dma_wr_data_last) last_edge = cycle;
-      end
-      if (last_edge < 0) begin
-        tb_fail("the write's last data beat was never taken");
-        #1 release msg_tx_valid;
-        return;
-      end
-      #1 force msg_tx_valid = 1'b1;
-      accept_edge = -1;
-      while (accept_edge < 0 && cycle - start < 5000) begin
-        @(posedge clk);
-        if (msg_tx_valid && msg_tx_ready) accept_edge = cycle;
-      end
-      #1 release msg_tx_valid;
-      msg_tx_valid = 1'b0;
-      if (accept_edge < 0) begin
-        tb_fail("the message was never taken");
-        return;
-      end
-      if (accept_edge - last_edge < min_gap) min_gap = accept_edge - last_edge;
-      if (accept_edge == last_edge + 1) exercised++;
-      else $display("round %0d: message taken %0d cycles after the last write beat", r,
-                    accept_edge - last_edge);
-      drain(20_000);
+  always @(posedge clk) begin
+    if (rst_n && dma_wr_data_valid && dma_wr_data_ready) rv_wr_beat_cycle.push_back(cycle);
+    if (rst_n && msg_tx_valid && msg_tx_ready) rv_msg_accept = cycle;
+  end
 
-      msg_at = rv_find_msg(m, mark);
-      rv_write_span(a, a + len, mark, first, last, bytes);
-      if (msg_at < 0) tb_fail($sformatf("round %0d: message not found on the link", r));
-      if (bytes != len)
-        tb_fail($sformatf("round %0d: write TLPs carried %0d of %0d bytes", r, bytes, len));
-      if (msg_at >= 0 && last > msg_at)
-        tb_fail($sformatf("round %0d: message taken after the last beat of a %0d-byte write left at link position %0d, ahead of a TLP of that write at position %0d",
-                          r, len, msg_at - mark, last - mark));
-      rm.n_misc++;
+  // Every write TLP whose last byte was taken before or with the message leaves ahead of it,
+  // every other one after it
+  function automatic void rv_check_cut(hnt_msg_t m, longint unsigned a, int unsigned len,
+                                       int unsigned mark, string what);
+    int msg_at;
+    int unsigned bytes;
+    int unsigned ahead;
+    int unsigned behind;
+    msg_at = rv_find_msg(m, mark);
+    if (msg_at < 0) begin
+      tb_fail($sformatf("%s: message not found on the link", what));
+      return;
     end
-    $display("%0d of %0d messages taken exactly one cycle after the write's last beat", exercised,
-             rounds);
-    if (exercised == 0)
-      tb_fail($sformatf("case not reached: no message was taken in the cycle after a write's last beat (nearest %0d cycles)",
-                        min_gap));
+    bytes = 0;
+    ahead = 0;
+    behind = 0;
+    for (int k = mark; k < tx_log.size(); k++) begin
+      tb_tlp t = logged(k);
+      int unsigned last_beat;
+      bit earlier;
+      if (t == null || t.kind() != KindMemWr) continue;
+      if (t.byte_addr() < a || t.byte_addr() >= a + len) continue;
+      bytes += t.byte_len();
+      last_beat = (t.byte_addr() + t.byte_len() - 1 - a) / 64;
+      if (last_beat >= rv_wr_beat_cycle.size()) begin
+        tb_fail($sformatf("%s: write TLP at %h sent before its data was taken", what, t.byte_addr()));
+        continue;
+      end
+      earlier = rv_wr_beat_cycle[last_beat] <= rv_msg_accept;
+      if (earlier) ahead++;
+      else behind++;
+      if (earlier && k > msg_at)
+        tb_fail($sformatf("%s: write TLP at %h, last byte taken in cycle %0d, left after the message taken in cycle %0d",
+                          what, t.byte_addr(), rv_wr_beat_cycle[last_beat], rv_msg_accept));
+      if (!earlier && k < msg_at)
+        tb_fail($sformatf("%s: write TLP at %h, last byte taken in cycle %0d, left ahead of the message taken in cycle %0d",
+                          what, t.byte_addr(), rv_wr_beat_cycle[last_beat], rv_msg_accept));
+    end
+    if (bytes != len) tb_fail($sformatf("%s: write TLPs carried %0d of %0d bytes", what, bytes, len));
+    $display("%s: message taken %0d cycles after the write's last beat, %0d write TLPs ahead of it, %0d behind",
+             what, rv_msg_accept - rv_wr_beat_cycle[rv_wr_beat_cycle.size()-1], ahead, behind);
+    rm.n_misc++;
+  endfunction
 
-    // Message taken after the write request and before its first data beat
-    for (int r = 0; r < 4; r++) begin
-      longint unsigned a;
-      longint start;
-      int msg_at;
-      int first;
-      int last;
-      int unsigned bytes;
-      a = WrRegionLow + 64'hA0_0000 + 64'h2_0000 * r + 4 * r;
-      tx_wait_pct = 20 * (r % 2);
-      mark = tx_log.size();
-      hold_write_data();
-      dma_write(a, len, 0, 0);
-      start = cycle;
-      while (wr_req_q.size() != 0 && cycle - start < 3000) @(posedge clk);
-      app_msg(MsgVendor1, 3'b000, 1);
-      m = msg_tx_q[msg_tx_q.size()-1];
-      while (msg_tx_q.size() != 0 && cycle - start < 3000) @(posedge clk);
-      if (wr_req_q.size() != 0 || msg_tx_q.size() != 0)
-        tb_fail("write request or message not taken while the write data was held");
+  // One write and one message: kind 0 presents the message from the cycle after the write's
+  // last beat is taken, kind 1 in the cycle the last beat is presented, kind 2 after the write
+  // request is taken and before any of its data
+  task automatic rv_msg_round(int unsigned kind, longint unsigned a, int unsigned len, string what);
+    hnt_msg_t m;
+    int unsigned mark;
+    longint start;
+    bit found;
+    mark = tx_log.size();
+    rv_wr_beat_cycle.delete();
+    rv_msg_accept = -1;
+    #1 force msg_tx_valid = 1'b0;
+    app_msg(kind == 2 ? MsgVendor1 : MsgVendor0, 3'b000, kind != 0);
+    m = msg_tx_q[msg_tx_q.size()-1];
+    if (kind == 2) hold_write_data();
+    dma_write(a, len, 0, 0);
+    start = cycle;
+    found = 0;
+    while (!found && cycle - start < 5000) begin
+      @(posedge clk);
+      case (kind)
+        0: found = dma_wr_data_valid && dma_wr_data_ready && dma_wr_data_last;
+        1: begin
+          #1 found = dma_wr_data_valid && dma_wr_data_last;
+        end
+        default: found = wr_req_q.size() == 0;
+      endcase
+    end
+    if (!found) begin
+      tb_fail($sformatf("%s: the write never reached the point for the message", what));
+      #1 release msg_tx_valid;
+      if (kind == 2) resume_write_data();
+      return;
+    end
+    if (kind != 1) #1;
+    force msg_tx_valid = 1'b1;
+    found = 0;
+    while (!found && cycle - start < 5000) begin
+      @(posedge clk);
+      found = msg_tx_valid && msg_tx_ready;
+    end
+    #1 release msg_tx_valid;
+    msg_tx_valid = 1'b0;
+    if (kind == 2) begin
       repeat (5) @(posedge clk);
       resume_write_data();
-      drain(20_000);
-      msg_at = rv_find_msg(m, mark);
-      rv_write_span(a, a + len, mark, first, last, bytes);
-      if (msg_at < 0) tb_fail($sformatf("message before write data, round %0d: not found", r));
-      if (bytes != len)
-        tb_fail($sformatf("message before write data, round %0d: write carried %0d of %0d bytes", r,
-                          bytes, len));
-      if (msg_at >= 0 && first >= 0 && first < msg_at)
-        tb_fail($sformatf("a message taken before the write's first data beat left after a write TLP (round %0d)",
-                          r));
-      rm.n_misc++;
+    end
+    if (rv_msg_accept < 0) begin
+      tb_fail($sformatf("%s: the message was never taken", what));
+      return;
+    end
+    drain(20_000);
+    rv_check_cut(m, a, len, mark, what);
+  endtask
+
+  task automatic test_ab2_msg_after_write(int unsigned len);
+    for (int r = 0; r < 8; r++) begin
+      tx_wait_pct = (r >= 4) ? 30 : 0;
+      rv_msg_round(0, ((r % 2) ? WrRegionHigh : WrRegionLow) + 64'h90_0000 + 64'h2_0000 * r +
+                   (13 * r) % 64, len, $sformatf("after the last beat, round %0d", r));
+    end
+    for (int r = 0; r < 4; r++) begin
+      tx_wait_pct = 20 * (r % 2);
+      rv_msg_round(1, WrRegionHigh + 64'hB0_0000 + 64'h2_0000 * r + 7 * r, len,
+                   $sformatf("with the last beat, round %0d", r));
+    end
+    for (int r = 0; r < 4; r++) begin
+      tx_wait_pct = 20 * (r % 2);
+      rv_msg_round(2, WrRegionLow + 64'hA0_0000 + 64'h2_0000 * r + 4 * r, len,
+                   $sformatf("before the first data beat, round %0d", r));
     end
     tx_wait_pct = 0;
     min_checks = 20;
