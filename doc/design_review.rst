@@ -162,9 +162,9 @@ none does yet. A test listed in the known issues still fails on the design.
      - high
      - A message is ordered behind every write TLP whose last byte was accepted
        before it, as reads are.
-     - Top tests ``ab2_msg_after_write_16`` and ``ab2_msg_after_write_4k``
-       (known issues). Each also checks that a message taken before a write's
-       first data beat stays ahead of the write.
+     - Top tests ``ab2_msg_after_write_16`` and ``ab2_msg_after_write_4k``,
+       which also take the message together with the last beat and before the
+       first data beat of the write.
    * - AB-3
      - FLR retires 200 outstanding reads at MPS 512 into quarantine, which
        releases the completion MPS limit. Software lowers MPS to 128, and the
@@ -173,7 +173,7 @@ none does yet. A test listed in the known issues still fails on the design.
      - high
      - The receive limit for completions is lowered only when no tag is live
        or in quarantine.
-     - Top test ``ab3_flr_quarantine_mps`` (known issue). The log cannot hold
+     - Top test ``ab3_flr_quarantine_mps``. The log cannot hold
        200 reads of 4 KB, so the test keeps four 4 KB reads and 196 short ones
        outstanding.
    * - AB-4
@@ -187,8 +187,7 @@ none does yet. A test listed in the known issues still fails on the design.
        credit check and order numbers of the second TLP count the first.
      - Top tests ``ab4_two_starts`` (reads and 1-DW completions released from
        withheld credits, a dropped read that must time out, and the figure
-       ``short_tlps_per_beat_queued``) and ``ab4_two_starts_random`` (known
-       issues until two starts per beat are built).
+       ``short_tlps_per_beat_queued``) and ``ab4_two_starts_random``.
    * - AB-5
      - With the log freed per line and lines shared between tags, a shared line
        cannot be freed while one of its tags waits, yet the DW count shows
@@ -211,7 +210,7 @@ none does yet. A test listed in the known issues still fails on the design.
      - medium
      - Each completion is checked against the requester ID that its read
        carried.
-     - Top test ``ab6_rid_change`` (known issue).
+     - Top test ``ab6_rid_change``.
    * - AB-7
      - A DMA read taken while Bus Master Enable is low is not aborted if Bus
        Master Enable is set again before the read engine splits it. The write
@@ -219,4 +218,4 @@ none does yet. A test listed in the known issues still fails on the design.
      - medium
      - Reads taken while Bus Master Enable is low are counted and aborted, as
        writes are.
-     - Top test ``ab7_bme_read_abort`` (known issue).
+     - Top test ``ab7_bme_read_abort``.
