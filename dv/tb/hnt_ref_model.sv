@@ -359,7 +359,7 @@ package hnt_ref_pkg;
         end
       end
       if (w == null) begin
-        fail($sformatf("unexpected write TLP %s", t.sprint()));
+        fail($sformatf("unexpected write TLP %s, started in cycle %0d", t.sprint(), sop_cycle));
         return;
       end
       n_wr_tlps++;
@@ -368,8 +368,8 @@ package hnt_ref_pkg;
       nbytes = t.byte_len();
       stop = start + nbytes;
       if (start != w.cursor) begin
-        fail($sformatf("write id %0d TLP starts at %h, expected %h (%s)", w.req.id, start,
-                       w.cursor, t.sprint()));
+        fail($sformatf("write id %0d TLP starts at %h, expected %h (%s), started in cycle %0d",
+                       w.req.id, start, w.cursor, t.sprint(), sop_cycle));
         return;
       end
       if (stop > w.req_end() || nbytes == 0) begin

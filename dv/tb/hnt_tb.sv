@@ -431,6 +431,7 @@ module hnt_tb;
     return b;
   endfunction
   tb_tlp       tx_cur;
+  bit          tx_stale;  // the open TLP started before the last link down
   logic [31:0] tx_dws[$];
   longint      tx_sop_cycle;
   bit          tx_held;
@@ -447,7 +448,12 @@ module hnt_tb;
     wait_left = 0;
     forever begin
       @(posedge clk);
-      if (wait_left != 0) begin
+
+      // A DLL whose link is down drains the TLP in progress without holding it
+      if (!fc_link_up) begin
+        wait_left = 0;
+        tx_wait <= 0;
+      end else if (wait_left != 0) begin
         wait_left--;
         tx_wait <= 1;
       end else if (tx_long_wait_pct != 0 && chance(tx_long_wait_pct)) begin
@@ -507,7 +513,7 @@ module hnt_tb;
     tx_tlps++;
     tx_log.push_back(tx_dws);
     if (t.has_data()) tx_payload_bytes += 4 * t.len_dw();
-    if (!fc_link_up) return;
+    if (!fc_link_up || tx_stale) return;
     tx_credit_check(t);
     host_receive(t, tx_sop_cycle);
   endfunction
@@ -527,6 +533,7 @@ module hnt_tb;
         tx_held = 0;
         continue;
       end
+      if (!fc_link_up) tx_stale = 1;
       if (tx_held && (!tx_valid || tx_data !== tx_held_data ||
                       {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]} !== tx_held_ctl))
         tb_fail("transmit beat changed during tx_wait");
@@ -571,6 +578,7 @@ module hnt_tb;
             tx_cur = new();
             tx_dws.delete();
             tx_sop_cycle = cycle;
+            tx_stale = 0;
             if (tx_eop[lane]) begin
               tx_take(8 * lane, 8 * lane + tx_eop_dw[lane]);
               tx_finish();
@@ -1591,8 +1599,9 @@ module hnt_tb;
     int unsigned kind;
     if (host_err_pct != 0 && chance(host_err_pct)) begin
       case ($urandom_range(3, 0))
-        0: host_bar_write(BarMiss + 4 * $urandom_range(1023, 0), $urandom_range(64, 1));
-        1: void'(host_bar_read(BarMiss + 4 * $urandom_range(1023, 0), $urandom_range(64, 1), 0));
+        // Within one 4 KB page, so the request is not also malformed
+        0: host_bar_write(BarMiss + 4 * $urandom_range(1000, 0), $urandom_range(64, 1));
+        1: void'(host_bar_read(BarMiss + 4 * $urandom_range(1000, 0), $urandom_range(64, 1), 0));
         2: void'(host_bar_read(Bar2Base + Bar2CaOffset + 4 * $urandom_range(200, 0), 4 * $urandom_range(8, 1), 0));
         default: void'(host_bar_read(Bar2Base + Bar2UrOffset + 4 * $urandom_range(200, 0), 4 * $urandom_range(8, 1), 0));
       endcase
@@ -2659,7 +2668,16 @@ module hnt_tb;
            (host_req_busy != 0 || rm.tgt_p_exp.size() != 0 || rm.tgt_np_exp.size() != 0 ||
             rm.msg_rx_exp.size() != 0 || rx_host_pending()))
       @(posedge clk);
-    if (cycle - start >= 40_000) tb_fail("host requests did not finish before a reset");
+    if (cycle - start >= 40_000)
+      tb_fail($sformatf("host requests did not finish before a reset: %0d host requests open, target expects %0d posted, %0d non-posted, %0d messages, %0d jobs at the target, host TLPs queued %0b",
+                        host_req_busy, rm.tgt_p_exp.size(), rm.tgt_np_exp.size(),
+                        rm.msg_rx_exp.size(), tgt_jobs.size(), rx_host_pending()));
+    if (cycle - start >= 40_000)
+      foreach (host_reqs[i])
+        if (host_reqs[i] != null && host_reqs[i].busy)
+          $display("open host request tag %0h sent in cycle %0d: %s, next %h, %0d bytes left",
+                   i, host_reqs[i].sent_cycle, host_reqs[i].tlp.sprint(), host_reqs[i].next,
+                   host_reqs[i].left);
     repeat (50) @(posedge clk);
   endtask
 
