@@ -150,7 +150,9 @@ stay within the limit under the modular rule of the PCIe specification, section
 2.6.1 (Flow Control Rules): ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)``
 with ``n`` 8 for headers and 12 for data. A data credit is 4 DWs. An update
 that would make more than 127 header or 2,047 data credits outstanding is a
-Flow Control Protocol Error, and the update is ignored.
+Flow Control Protocol Error, and the update is ignored. An update for a type
+that InitFC advertised as infinite is ignored without an error, and the type
+stays infinite until the next InitFC.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -399,6 +401,17 @@ request. A write TLP that still lacks data may follow the read. Reads are never
 ordered behind a write that has not completed its TLPs. Everything else between
 the two ports is free.
 
+Messages from ``msg_tx`` meet write data by the same cut. When a message is
+accepted, every write TLP whose last byte has already been accepted on the
+data port (in this cycle included) is queued before the message, and every
+other write TLP is queued after it. This holds for write TLPs still inside the
+block when the message is accepted. On the link the posted order rules below
+apply, so a later write TLP with Relaxed Ordering set may still pass the
+message. The message waits for the write TLPs ahead of it, so ``msg_tx_ready``
+stays low meanwhile, and a write TLP queued after it waits for the message.
+ERR_COR, ERR_NONFATAL and ERR_FATAL messages, which the block forms itself,
+have no order against DMA writes or application messages.
+
 Transmit order
 ~~~~~~~~~~~~~~
 
@@ -445,7 +458,7 @@ Read data
 ~~~~~~~~~
 
 The host's completions are checked against the outstanding read before any of
-their data is used: Requester ID, Tag, TC, attributes, Lower Address equal to
+their data is used: Requester ID (the one the read TLP carried), Tag, TC, attributes, Lower Address equal to
 the next expected address, Byte Count equal to the bytes still expected and
 Length within them. A completion other than the last of its read TLP must end
 on a 64-byte boundary of the host address (the RCB is 64 or 128). Completions of
@@ -556,7 +569,8 @@ holds back accepted write data delays the acknowledge by as long.
      - Transmit: the next write split, never inside a TLP. Completer: the next
        completion formed. Receive check of requests: the next TLP boundary.
        Receive check of completions: a lowered MPS applies only once no read
-       tag is outstanding, so completions legal when sent stay legal.
+       tag is outstanding or in quarantine, so completions legal when sent
+       stay legal and late completions of retired tags are dropped silently.
    * - ``mrrs``
      - The next read split.
    * - ``rcb_128``
@@ -565,6 +579,10 @@ holds back accepted write data delays the acknowledge by as long.
      - New tags follow the new setting at once, outstanding tags finish.
    * - ``ro_en``, ``ns_en``
      - TLPs formed after the change.
+   * - ``requester_id``
+     - TLPs formed after the change. A read keeps the ID its TLP was sent
+       with, and its completions are checked against that ID, so reads
+       outstanding across the change complete normally.
    * - ``bme`` cleared
      - No new DMA TLP is formed. The current DMA requests end at the next TLP
        boundary: an aborted write gets ``aborted`` on its done response, and
@@ -595,7 +613,10 @@ Resets
      - Keeps
    * - ``rst_n``
      - Everything, flow-control state included. Afterwards the block ignores
-       the DLL until ``fc_link_up`` has been seen low and then high.
+       the DLL until ``fc_link_up`` is high. The link counts as seen low at
+       every reset, because ``rst_n`` comes only with the link down, so
+       ``fc_link_up`` may rise in any cycle after ``rst_n`` rises, the first
+       one included.
      - nothing
    * - FLR (``cfg.flr``)
      - DMA requests, queued DMA and message TLPs not yet chosen for the link,
@@ -617,6 +638,11 @@ Rules:
   all-zero ``hnt_cfg_t`` (Bus Master Enable and Memory Space Enable clear,
   every BAR disabled).
 * While ``rst_n`` is asserted no port accepts or presents a transfer.
+* ``rst_n`` is released through a two-stage synchronizer. Counting the rising
+  edges of ``clk`` that sample ``rst_n`` high, the ports can first accept a
+  transfer at the fourth such edge, or at the edge after the first one that
+  samples ``fc_link_up`` high, whichever is later. This is the first cycle
+  after ``rst_n`` ends in the sense of the rule below.
 * FLR starts when ``cfg_ack`` answers a struct with ``flr`` set. From then on
   the function stays in reset until a struct with ``flr`` low is acknowledged.
   While the function is in reset (FLR or link down) the DMA, target and
@@ -632,11 +658,13 @@ Rules:
   function leaves reset. A request whose response was accepted whole on the
   target port before the reset began is answered. Every answered request, and
   every UR that the block answers itself ahead of the last answered request,
-  is completed as usual (split at RCB and MPS, each completion TLP whole). The
-  first request still owed a response, or not yet accepted on ``tgt_np``, is
-  cancelled together with every request after it. A UR that the block answers
-  itself and that lies between the last answered request and the first
-  cancelled one may be completed or cancelled.
+  is completed as usual, each completion TLP whole. A completion started after
+  ``cfg_req`` rose may already be split at the RCB and MPS of the struct that
+  requested the FLR, as for any change of those fields. The first request
+  still owed a response, or not yet accepted on ``tgt_np``, is cancelled
+  together with every request after it. A UR that the block answers itself and
+  that lies between the last answered request and the first cancelled one may
+  be completed or cancelled.
 * The FLR acknowledge waits until every completion of an answered request has
   been queued whole for transmission. They are sent like other queued
   completions, so completion credits withheld by the link partner can delay the
@@ -679,10 +707,8 @@ Received messages are handled as follows. Supported messages go to
 
 The block sends ERR_COR, ERR_NONFATAL and ERR_FATAL as the reporting enables
 direct (PCIe specification, section 6.2), and the application's messages from
-``msg_tx``. Both are posted and keep posted order with DMA writes: a message
-accepted on ``msg_tx`` leaves after every write TLP whose last byte was
-accepted before it, and before every write TLP whose first data beat is
-accepted after it.
+``msg_tx``. Both are posted. The order of application messages against DMA
+writes is given under Transmit requests.
 
 An Unsupported Request, an Unexpected Completion and a Completer Abort whose
 severity is non-fatal are handled as Advisory Non-Fatal when the block answers

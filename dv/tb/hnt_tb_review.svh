@@ -7,10 +7,10 @@
 
   int unsigned     rv_two_start_beats;  // transferred beats with a start in each lane
   int unsigned     rv_two_read_beats;  // the same with a read TLP in lane 1
+  bit              rv_drop_lane1;  // host never answers the lane 1 read of the next two-read beat
   int unsigned     rv_rsp_last;  // target responses with last transferred
   longint unsigned rv_hold_addr[$];  // host holds back completions of reads at these addresses
   longint unsigned rv_drop_addr[$];  // host never answers reads at these addresses
-  bit              rv_drop_lane1;  // host never answers the lane 1 read of the next two-start beat
   int              rv_lane1_tag = -1;
   int unsigned     rv_dropped;
   tb_tlp           rv_dropped_tlp[$];
@@ -44,7 +44,8 @@
         rv_two_start_beats++;
         if (rv_is_read_dw0(tx_data[32*8+:32])) begin
           rv_two_read_beats++;
-          if (rv_drop_lane1 && rv_lane1_tag < 0) rv_lane1_tag = int'(tx_data[32*9+16+:8]);
+          if (rv_drop_lane1 && rv_lane1_tag < 0 && rv_is_read_dw0(tx_data[31:0]))
+            rv_lane1_tag = int'(tx_data[32*9+16+:8]);
         end
       end
       if (rv_win_left != 0) begin
@@ -306,10 +307,12 @@
   task automatic test_ab2_msg_after_write(int unsigned len);
     int unsigned exercised;
     int unsigned rounds;
+    longint min_gap;
     int mark;
     hnt_msg_t m;
     rounds = 8;
     exercised = 0;
+    min_gap = 1_000_000;
 
     // Message taken in the cycle after the write's last beat
     for (int r = 0; r < rounds; r++) begin
@@ -351,6 +354,7 @@
         tb_fail("the message was never taken");
         return;
       end
+      if (accept_edge - last_edge < min_gap) min_gap = accept_edge - last_edge;
       if (accept_edge == last_edge + 1) exercised++;
       else $display("round %0d: message taken %0d cycles after the last write beat", r,
                     accept_edge - last_edge);
@@ -368,7 +372,9 @@
     end
     $display("%0d of %0d messages taken exactly one cycle after the write's last beat", exercised,
              rounds);
-    if (exercised == 0) tb_fail("no message was taken in the cycle after a write's last beat");
+    if (exercised == 0)
+      tb_fail($sformatf("case not reached: no message was taken in the cycle after a write's last beat (nearest %0d cycles)",
+                        min_gap));
 
     // Message taken after the write request and before its first data beat
     for (int r = 0; r < 4; r++) begin
@@ -522,7 +528,8 @@
     $display("%0d read TLPs and %0d BAR read completions held behind the withheld credits",
              32 - (rm.n_rd_tlps - reads_seen), host_req_busy);
 
-    // Release: the backlog leaves, and the host drops the lane 1 read of the first two-start beat
+    // Release: the backlog leaves, and the host drops the lane 1 read of the first beat that
+    // starts two reads
     rv_win_left = queued;
     rv_win_beats = 0;
     rv_win_starts = 0;

@@ -38,6 +38,10 @@ module hnt_msg_err
     input  logic                           msg_ready_i,
     output hnt_tx_beat_t                   msg_beat_o,
     output hnt_tx_meta_t                   msg_meta_o,
+    // WRITE ORDERING
+    output logic                           msg_accept_o,
+    output logic                           msg_wait_o,
+    input  logic                           msg_release_i,
     output logic                           fn_idle_o
 );
 
@@ -77,6 +81,24 @@ module hnt_msg_err
     dw0    = {length, 8'h00, 8'h00, fmt, TypeMsgTop, routing};
     dw1    = {code, 8'h00, requester_id[7:0], requester_id[15:8]};
     return {hdr_dw23, dw1, dw0};
+  endfunction
+
+  // Kind rotation and ready flag, with no arithmetic on the kind so every index is in range
+  function automatic err_kind_e next_kind(err_kind_e kind);
+    case (kind)
+      KindCor:      return KindNonFatal;
+      KindNonFatal: return KindFatal;
+      default:      return KindCor;
+    endcase
+  endfunction
+
+  function automatic logic kind_ready(logic [NumKinds-1:0] ready, err_kind_e kind);
+    case (kind)
+      KindCor:      return ready[KindCor];
+      KindNonFatal: return ready[KindNonFatal];
+      KindFatal:    return ready[KindFatal];
+      default:      return 1'b0;
+    endcase
   endfunction
 
   // CONFIGURATION COPY
@@ -198,14 +220,19 @@ module hnt_msg_err
   end
 
   // APPLICATION MESSAGES
-  // A message is taken only while the output register is empty and the Msg
-  // queue has room, so it enters that queue in the next cycle and is numbered
-  // before the first data beat of any later write can be accepted. A message
-  // held here any longer could be passed by such a write.
+  // A message is taken only while the output register is empty and the Msg queue has room,
+  // and it waits there until the request unit releases it, once every write TLP whose last
+  // beat was taken before it has reached the posted queue. Write TLPs with data taken later
+  // are held back in the request unit meanwhile. The room stays, because only this unit fills
+  // the Msg queue.
   logic app_take;
+  logic out_take;
+  logic out_is_err_q;
 
   assign msg_tx_ready_o = !out_valid_q && msg_ready_i && !fn_reset_i;
   assign app_take       = msg_tx_valid_i && msg_tx_ready_o;
+  assign msg_accept_o   = app_take;
+  assign msg_wait_o     = out_valid_q && !out_is_err_q;
 
   // ERROR MESSAGE FLAGS
   // A flag stays set until its message is taken, so events that arrive while
@@ -214,12 +241,10 @@ module hnt_msg_err
   logic      [NumKinds-1:0] in_flight;
   logic      [NumKinds-1:0] err_sent;
   logic      [NumKinds-1:0] err_ready;
-  logic                     out_is_err_q;
   err_kind_e                out_kind_q;
   logic                     out_has_data_q;
-  logic                     out_take;
 
-  assign out_take = out_valid_q && msg_ready_i;
+  assign out_take = msg_valid_o && msg_ready_i;
 
   always_comb begin
     for (int kind = 0; kind < NumKinds; kind++) begin
@@ -250,23 +275,26 @@ module hnt_msg_err
   logic      [           7:0] pick_code;
   logic      [HdrBytes*8-1:0] pick_hdr;
 
-  assign err_load = (|err_ready) && !fn_reset_i && (!out_valid_q || msg_ready_i) && !app_take
+  assign err_load = (|err_ready) && !fn_reset_i && (!out_valid_q || out_take) && !app_take
                     && !(msg_tx_valid_i && last_err_q);
   assign out_load = app_take || err_load;
 
   // Error kinds take turns, starting after the kind sent last. A fixed
   // priority would starve ERR_COR while fatal and non-fatal errors keep coming.
+  err_kind_e first_kind;
+  err_kind_e second_kind;
+
   always_comb begin
-    pick_kind = KindCor;
-    for (int step = NumKinds; step > 0; step--) begin
-      logic [KindW:0] kind;
-      kind = {1'b0, last_kind_q} + (KindW + 1)'(step);
-      if (kind >= (KindW + 1)'(NumKinds)) begin
-        kind = kind - (KindW + 1)'(NumKinds);
-      end
-      if (err_ready[kind[KindW-1:0]]) begin
-        pick_kind = err_kind_e'(kind[KindW-1:0]);
-      end
+    first_kind  = next_kind(last_kind_q);
+    second_kind = next_kind(first_kind);
+    if (kind_ready(err_ready, first_kind)) begin
+      pick_kind = first_kind;
+    end else if (kind_ready(err_ready, second_kind)) begin
+      pick_kind = second_kind;
+    end else if (kind_ready(err_ready, last_kind_q)) begin
+      pick_kind = last_kind_q;
+    end else begin
+      pick_kind = KindCor;
     end
 
     case (pick_kind)
@@ -332,7 +360,7 @@ module hnt_msg_err
     msg_meta_o.tlp_dw       = out_has_data_q ? (TlpDwW + 1)'(5) : (TlpDwW + 1)'(4);
   end
 
-  assign msg_valid_o    = out_valid_q;
+  assign msg_valid_o    = out_valid_q && (out_is_err_q || msg_release_i);
 
   // RECEIVED MESSAGES
   // Pass messages straight through, because the completer counts a message as
@@ -414,10 +442,13 @@ module hnt_msg_err
   assert property (@(posedge clk) disable iff (!rst_n) fn_idle_o |-> !msg_valid_o);
   // The Msg queue frees room only by sending, and empties on a function reset.
   queue_room_kept :
-  assume property (@(posedge clk) disable iff (!rst_n) app_take |=> msg_ready_i || fn_reset_i);
+  assume property (@(posedge clk) disable iff (!rst_n) msg_wait_o |-> msg_ready_i || fn_reset_i);
+  app_held_for_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_wait_o && !msg_release_i |-> !msg_valid_o);
   app_handed_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-    app_take |=> (msg_valid_o && msg_ready_i && !out_is_err_q) || fn_reset_i);
+    msg_wait_o && msg_release_i && !fn_reset_i |-> msg_valid_o && msg_ready_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
