@@ -5,7 +5,7 @@ module hnt_completer_form_qualified
 (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  logic                          fn_reset_i,
+    input  logic                          link_reset_i,
     input  size_e                         mps_i,
     input  logic                          rcb_128_i,
     input  rid_t                          completer_id_i,
@@ -24,6 +24,7 @@ module hnt_completer_form_qualified
     input  logic                          cpl_ready_i,
     output hnt_tx_beat_t                  cpl_beat_o,
     output hnt_tx_meta_t                  cpl_meta_o,
+    output logic                          cpl_abort_o,
     output hnt_err_evt_t                  err_o,
     output logic                          idle_o
 );
@@ -35,7 +36,7 @@ module hnt_completer_form_qualified
   hnt_completer_form form (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fn_reset_i      (fn_reset_i),
+      .link_reset_i    (link_reset_i),
       .mps_i           (mps_i),
       .rcb_128_i       (rcb_128_i),
       .completer_id_i  (completer_id_i),
@@ -54,6 +55,7 @@ module hnt_completer_form_qualified
       .cpl_ready_i     (cpl_ready_i),
       .cpl_beat_o      (beat),
       .cpl_meta_o      (meta),
+      .cpl_abort_o     (cpl_abort_o),
       .err_o           (err),
       .idle_o          (idle_o)
   );
