@@ -32,7 +32,6 @@ build_one() {
   local threads=2
   if [ "$top" = "$COVER_TOP" ]; then
     extra=("$COVER_POINTS")
-    threads=$((JOBS_ALL / 2))
   fi
   rm -f "$mdir/V$top"
   # Build without C++ optimization. The testbench tasks are inlined into coroutines of
@@ -50,11 +49,14 @@ build_one() {
 export -f build_one
 export COVER_POINTS=$here/hnt_cover_points.sv
 export COVER_TOP=hnt_tb
-export JOBS_ALL=$jobs
 
-# Every model is built at once, because the largest one alone sets the build time.
-awk '{print $4, $2}' "$tests" | sort -u >"$outdir/models.txt"
-xargs -P "$(wc -l <"$outdir/models.txt")" -L 1 bash -c 'build_one "$@"' _ <"$outdir/models.txt"
+# Models are built two threads each, as many at once as JOBS allows. The
+# top-level testbench is built first, because it alone sets the build time.
+awk '{print $4, $2}' "$tests" | sort -u | awk -v top="$COVER_TOP" '{ print ($2 == top ? 0 : 1), $0 }' |
+  sort -k1,1n -s | cut -d ' ' -f 2- >"$outdir/models.txt"
+build_jobs=$((jobs / 2))
+[ "$build_jobs" -ge 1 ] || build_jobs=1
+xargs -P "$build_jobs" -L 1 bash -c 'build_one "$@"' _ <"$outdir/models.txt"
 
 # RUN EVERY TEST
 run_one() {
