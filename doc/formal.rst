@@ -30,6 +30,138 @@ This caught one such case: a free choice declared as an undriven net with the
 ``anyseq`` attribute was folded to a constant by the optimizer, and the
 arbiter never granted. The stand-in now takes its choices from a register.
 
+Requirements checklist
+----------------------
+
+The requirements come from the reference documents, Formal Verification for
+PCIe 1.1 and 2.0 RTL designs, sections "Step 4: Requirements checklist" and
+"Formal property list". The table names each assertion, the file that holds
+it and where it is bound, and how far it is proved. "Proved" means an
+unbounded result by induction or PDR. A depth is that of a bounded proof.
+"Simulated" means the assertion runs only in the simulator, in every test
+whose testbench holds the unit.
+
+Rows marked (not run here) are copied from the proof files and the results
+table below as they stand on main at commit ``1086994``. Their owners were
+extending them while this table was written (two transmit starts per beat in
+the arbiter proof, the order of a message against write TLPs not yet queued in
+the request proof), so those rows describe the files of that commit only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 22 32
+
+   * - Requirement
+     - Assertions (file)
+     - Bound where
+     - Result
+   * - One-to-one TLP order per type, transmit
+     - ``order``, ``x_once``, ``y_once``, ``x_after_entry``,
+       ``y_after_entry``, ``mark_at_start`` (``formal/hnt_tx_arb_fv.sv``)
+     - Harness around ``hnt_tx_arb`` with the free DRR stand-in
+     - BMC to depth 9 in stages 1 and 2. Stage 3 stops at step 8 on
+       ``credit`` (known issue below), so its order check reaches depth 8
+       only. (not run here)
+   * -
+     - ``order_per_class`` (``rtl/tx/hnt_tx_arb.sv``)
+     - The unit's own assertion block
+     - Simulated
+   * - One-to-one TLP order per type, receive
+     - No assertion. The unit and top-level testbenches compare every
+       delivered TLP and byte with the reference model.
+     - ``hnt_append_props`` (below) covers the log writer only
+     - Simulated through the scoreboards only
+   * - Nothing lost or duplicated in the receive log
+     - ``committed_count``, ``rollback_exact``, ``open_line_at_head``
+       (``formal/hnt_append_props.sv``), ``payload_bit``,
+       ``open_payload_bit`` (``formal/hnt_append_fv.sv``)
+     - Harness around ``hnt_append``, and ``formal/hnt_append_bind.sv``
+       into every ``hnt_append`` in simulation
+     - Proved by k-induction (two steps)
+   * - Packet-passing rules, transmit
+     - ``order`` (``formal/hnt_tx_arb_fv.sv``)
+     - Harness around ``hnt_tx_arb``
+     - As the order row above (not run here)
+   * -
+     - ``passing_rules`` (``rtl/tx/hnt_tx_arb.sv``)
+     - The unit's own assertion block
+     - Simulated
+   * - Packet-passing rules, receive (a non-posted request does not pass a
+       posted one toward the application)
+     - ``np_after_posted`` (``rtl/rx/hnt_completer_issue.sv``)
+     - The unit's own assertion block
+     - Simulated
+   * - Rx error responses (Malformed, Unsupported Request, poisoned, dropped
+       TLPs)
+     - ``error_type_known``, ``drop_stores_nothing``
+       (``rtl/rx/hnt_rx_parse_hdr.sv``), ``err_at_eop``, ``outcome_at_eop``
+       (``rtl/rx/hnt_rx_parse.sv``), ``error_is_last``
+       (``rtl/rx/hnt_completer_window.sv``), ``err_one_per_cycle``
+       (``rtl/rx/hnt_completer_form.sv``)
+     - The units' own assertion blocks
+     - Simulated. The error tests compare each event, header log and UR
+       completion with the reference model. No proof.
+   * - Flow-control limits of 127 outstanding headers and 2,047 outstanding
+       data credits, transmit
+     - ``credit`` (``formal/hnt_tx_arb_fv.sv``)
+     - Harness around ``hnt_tx_arb``
+     - BMC to depth 9 in stages 1 and 2, fails at step 8 in stage 3 (not run
+       here)
+   * -
+     - ``hdr_outstanding``, ``data_outstanding``, ``hdr_within_limit``,
+       ``data_within_limit`` (``rtl/tx/hnt_tx_arb_credit.sv``)
+     - The unit's own assertion block
+     - Simulated
+   * - Flow-control limits, receive (credits advertised to the link partner)
+     - ``hdr_outstanding_limit``, ``data_outstanding_limit``
+       (``rtl/rx/hnt_rx_fc_credit.sv``)
+     - The unit's own assertion block
+     - Simulated
+   * - Producer contract between ``hnt_tx_req`` and ``hnt_tx_arb``
+     - ``held``, ``framing``, ``beats``, ``header``, ``meta``
+       (``formal/hnt_tx_stream_props.sv``)
+     - ``formal/hnt_tx_req_bind.sv`` and ``formal/hnt_tx_arb_bind.sv`` in
+       simulation, ``hnt_tx_req_fv`` as assertions, ``hnt_tx_arb_fv`` as
+       assumptions
+     - BMC to depth 17 on ``hnt_tx_req`` (not run here)
+   * - Exclusive tag ownership
+     - ``grant_unowned``, ``grant_in_range``, ``grant_not_retired``,
+       ``live_is_owned`` (``formal/hnt_tag_table_fv.sv``,
+       ``formal/hnt_tag_table_props.sv``)
+     - Harness around ``hnt_tag_table``, and ``formal/hnt_tag_table_bind.sv``
+       in simulation
+     - Proved by induction at depth 4 (not run here)
+
+Proof techniques
+----------------
+
+The four techniques of the reference documents (section "TL: verification
+strategies" and the property and constraint sets that follow it) are each
+used by one proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Technique
+     - Proof
+     - How
+   * - Localization of the DRR choice
+     - ``hnt_tx_arb``
+     - ``formal/hnt_tx_arb_drr_free_fv.sv`` replaces the deficit round robin
+       by a free choice, and ``hnt_tx_arb_drr`` proves the contract the
+       stand-in keeps
+   * - One-bit datapath
+     - ``hnt_tx_arb`` and ``hnt_append``
+     - One marked bit per watched TLP, and one data bit per DW of the log
+   * - Assume-guarantee between ``hnt_tx_req`` and ``hnt_tx_arb``
+     - ``hnt_tx_req`` and ``hnt_tx_arb``
+     - ``hnt_tx_stream_props`` is proved on the request unit's outputs and
+       assumed on the arbiter's inputs
+   * - Staged constraint sets
+     - ``hnt_tx_arb``
+     - Tasks ``stage1`` (posted only), ``stage2`` (non-posted and
+       completions added) and ``stage3`` (resets and credit updates added)
+
 Transmit arbiter
 ----------------
 
@@ -178,7 +310,42 @@ away.
 Segments follow the receive segment stream: a start carries 3 or 4 header
 DWs before its payload, segment 1 is always a start at DW 11 or later, and
 when it is present segment 0 ends in lane 0. ``LineAw`` is 2, a ring of four
-lines, and ``clear_i`` is free.
+lines, and ``clear_i`` is free. TLP length is not limited, so a TLP may wrap
+the ring.
+
+Every property of the harness, the count checks included, is proved by
+k-induction in one task. Induction closes at two steps once these invariants
+are added, each proved with the rest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Content
+   * - ``same_open``
+     - The harness and the property module agree on the open TLP and its DW
+       count.
+   * - ``open_span``
+     - The writer's position less its committed end equals the DWs of the
+       open TLP, and is zero with no TLP open.
+   * - ``watched_starts_at_head``
+     - While the watched TLP is open, it started at the committed end.
+   * - ``armed_seen``
+     - A DW still to be written has been taken.
+   * - ``armed_placed``
+     - A DW still to be written is either in the open line (its line is
+       the open line, the position is past it, its bit is in the accumulator
+       and no write of its line is pending) or leaves on ``wr_*`` in this
+       cycle with its bit in ``wr_data_o``.
+   * - ``committed_behind_head``
+     - When the watched TLP has ended and its DW is in the open line, the
+       committed end lies in the same line, past the DW.
+   * - ``checkpoint_holds``
+     - In that case, with a later TLP open, the checkpoint that a drop
+       restores holds the bit.
+
+The invariants read the writer's position, committed end and checkpoint
+through hierarchical references.
 
 Tag table
 ---------
@@ -208,7 +375,7 @@ Results
 -------
 
 Depths count solver steps, one per clock cycle, with reset in step 0. The
-whole target took 9 min 55 s on a shared machine whose load stayed between 50
+last full run of the target took 9 min 55 s on a shared machine whose load stayed between 50
 and 70, so the times are upper bounds. It ends in an error because of the
 known issue below.
 
@@ -246,15 +413,10 @@ known issue below.
      - Passes to depth 17
      - 561
    * - ``hnt_append``
-     - ``counts``
-     - abc pdr
-     - Proved, unbounded
-     - 127
-   * - ``hnt_append``
-     - ``payload``
-     - smtbmc boolector, BMC
-     - Passes to depth 5
-     - 14
+     - ``prove``
+     - smtbmc yices, k-induction
+     - Proved, induction closes with depth 3 (two steps)
+     - 123
    * - ``hnt_tag_table``
      - ``prove``
      - smtbmc bitwuzla, k-induction
@@ -288,10 +450,15 @@ constraints leave the checked behaviour reachable:
    * - ``hnt_tag_table`` ``granted_again``
      - 7
 
-The payload task of the append writer did not finish step 5 (depth 6) within
-five minutes with boolector or bitwuzla, so it stops at depth 5. The
-cover shows a line holding the watched DW written at step 4, so depth 5
-checks exactly one line write of the watched DW.
+The append writer's rows were run again for this table, with
+``sby -f -j 2 formal/hnt_append.sby`` on main at commit ``1086994`` with the
+invariants above, on a machine whose load stood near 50 (25 s of processor
+time for the proof). The other rows are those of the earlier full run of the
+target and were not run again. Before the invariants were added, the payload
+check was a BMC to depth 5 and abc pdr had not closed it within several
+minutes. As a check that the proof can fail, the induction was run once on a
+copy of the writer whose lane-1 position subtracts the lane-0 count, and it
+failed on ``committed_count``.
 
 Known issue
 -----------
@@ -343,8 +510,8 @@ modules are bound into the units by ``formal/hnt_*_bind.sv``, and
 Gaps
 ----
 
-* The arbiter, request unit and append payload proofs are bounded, at the
-  depths in the results table.
+* The arbiter and request unit proofs are bounded, at the depths in the
+  results table.
 * No progress property is proved. The free-choice stand-in may idle, so a
   bound on progress would need the real arbiter.
 * When a reset hits X, Y is excused more often than needed for a completion X,

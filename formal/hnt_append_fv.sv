@@ -3,23 +3,23 @@ module hnt_append_fv
   import hnt_pkg::*;
 #(
     parameter  int unsigned LineAw = 2,
-    parameter  int unsigned Bit    = 0,                 // the DW bit that carries data
+    parameter  int unsigned Bit    = 0,                // the DW bit that carries data
     localparam int unsigned PosW   = LineAw + DwIdxW,
     localparam int unsigned CountW = PosW + 1,
-    localparam int unsigned IdxW   = 3,                 // TLPs counted
+    localparam int unsigned IdxW   = 3,                // TLPs counted
     localparam int unsigned WatchW = IdxW + TlpDwW
 ) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          clear_i,
-    input logic  [BeatDw-1:0]            dw_bits_i,   // bit Bit of every DW of the beat
-    input logic  [Lanes-1:0]             seg_en_i,
-    input logic  [Lanes-1:0][DwIdxW-1:0] seg_first_i,
-    input logic  [Lanes-1:0][DwCntW-1:0] seg_cnt_i,
-    input logic  [Lanes-1:0]             seg_sop_i,
-    input logic  [Lanes-1:0]             seg_eop_i,
-    input logic  [Lanes-1:0]             seg_drop_i,
-    input logic  [WatchW-1:0]            watch_i      // watched TLP and payload DW, held
+    input logic [BeatDw-1:0]             dw_bits_i,    // bit Bit of every DW of the beat
+    input logic [ Lanes-1:0]             seg_en_i,
+    input logic [ Lanes-1:0][DwIdxW-1:0] seg_first_i,
+    input logic [ Lanes-1:0][DwCntW-1:0] seg_cnt_i,
+    input logic [ Lanes-1:0]             seg_sop_i,
+    input logic [ Lanes-1:0]             seg_eop_i,
+    input logic [ Lanes-1:0]             seg_drop_i,
+    input logic [WatchW-1:0]             watch_i       // watched TLP and payload DW, held
 );
 
   // DESIGN
@@ -166,14 +166,14 @@ module hnt_append_fv
   logic              w_value;
 
   always_comb begin
-    open_dw     = open_dw_q;
-    tlp_count   = tlp_count_q;
-    w_open      = w_open_q;
-    w_seen      = w_seen_q;
-    w_armed     = w_armed_q;
-    w_start     = w_start_q;
-    w_pos       = w_pos_q;
-    w_value     = w_value_q;
+    open_dw   = open_dw_q;
+    tlp_count = tlp_count_q;
+    w_open    = w_open_q;
+    w_seen    = w_seen_q;
+    w_armed   = w_armed_q;
+    w_start   = w_start_q;
+    w_pos     = w_pos_q;
+    w_value   = w_value_q;
 
     // The line written in this cycle was filled by an earlier beat.
     if (wr_en && w_armed && (wr_line == w_pos[PosW-1:DwIdxW])) begin
@@ -217,22 +217,22 @@ module hnt_append_fv
   // A clear ends the watch, and later TLPs are not numbered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_dw_q     <= '0;
-      tlp_count_q   <= '0;
-      w_open_q      <= 1'b0;
-      w_seen_q      <= 1'b0;
-      w_armed_q     <= 1'b0;
+      open_dw_q   <= '0;
+      tlp_count_q <= '0;
+      w_open_q    <= 1'b0;
+      w_seen_q    <= 1'b0;
+      w_armed_q   <= 1'b0;
     end else if (clear_i) begin
-      open_dw_q     <= '0;
-      tlp_count_q   <= '1;
-      w_open_q      <= 1'b0;
-      w_armed_q     <= 1'b0;
+      open_dw_q   <= '0;
+      tlp_count_q <= '1;
+      w_open_q    <= 1'b0;
+      w_armed_q   <= 1'b0;
     end else begin
-      open_dw_q     <= open_dw;
-      tlp_count_q   <= tlp_count;
-      w_open_q      <= w_open;
-      w_seen_q      <= w_seen;
-      w_armed_q     <= w_armed;
+      open_dw_q   <= open_dw;
+      tlp_count_q <= tlp_count;
+      w_open_q    <= w_open;
+      w_seen_q    <= w_seen;
+      w_armed_q   <= w_armed;
     end
   end
 
@@ -246,7 +246,7 @@ module hnt_append_fv
   logic [DwIdxW-1:0] w_slot;
   logic              w_in_open_line;
 
-  assign w_slot         = w_pos_q[DwIdxW-1:0];
+  assign w_slot = w_pos_q[DwIdxW-1:0];
   assign w_in_open_line = w_armed_q && !open_q && (w_pos_q[CountW-1:DwIdxW] == head[CountW-1:DwIdxW]);
 
   payload_bit :
@@ -264,5 +264,44 @@ module hnt_append_fv
   open_payload_bit :
   assert property (@(posedge clk) disable iff (!rst_n)
     !w_in_open_line || (open_data[DwW*w_slot+Bit] == w_value_q));
+
+  // INDUCTION INVARIANTS
+  // They make the payload check inductive. Each follows from the writer's
+  // placement rules: a TLP starts at the committed end, and a watched DW stays
+  // in the accumulator until its line leaves on wr_*, one cycle after the
+  // beat that filled it.
+  logic [LineAw-1:0] w_line;
+  logic [CountW-1:0] span;
+  logic              in_acc;  // the watched DW sits in the open line
+  logic              in_write;  // the watched DW leaves on wr_* now
+  logic [  PosW-1:0] head_pos;
+
+  assign w_line = w_pos_q[PosW-1:DwIdxW];
+  assign span = u_dut.wr_pos_q - u_dut.head_q;
+  assign head_pos = head[PosW-1:0];
+  assign in_acc = (open_line == w_line) && (seg_pos[0][DwIdxW-1:0] > w_slot)
+      && !(wr_en && (wr_line == w_line)) && (open_data[DwW*w_slot+Bit] == w_value_q);
+  assign in_write = wr_en && (wr_line == w_line) && (wr_data[DwW*w_slot+Bit] == w_value_q);
+
+  same_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (open_q == u_props.open_q) && (open_dw_q == u_props.open_dw_q));
+  open_span :
+  assert property (@(posedge clk) disable iff (!rst_n) span == (open_q ? open_dw_q : '0));
+  watched_starts_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !w_open_q || (open_q && (w_start_q[PosW-1:0] == head_pos)));
+  armed_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) !w_armed_q || w_seen_q);
+  armed_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) !w_armed_q || in_acc || in_write);
+  committed_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(w_armed_q && !w_open_q && in_acc)
+    || ((head_pos[PosW-1:DwIdxW] == w_line) && (head_pos[DwIdxW-1:0] > w_slot)));
+  checkpoint_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(w_armed_q && !w_open_q && open_q && in_acc)
+    || (u_dut.ckpt_acc_q[w_slot][Bit] == w_value_q));
 
 endmodule
