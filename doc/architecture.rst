@@ -113,6 +113,17 @@ overflow. The parser must set ``store`` on every posted TLP with data and give
 ``data_credits`` as ceil(Length/4), which assertions check. A TLP arriving when its
 credits are not free is a Receiver Overflow and is dropped.
 
+A TLP starting in lane 1 may use the credits of a lane-0 TLP dropped in the
+same beat. The counters get those back one cycle later, so a free count can be
+negative for that cycle. Its top bit is read as a sign, and a negative count
+admits nothing.
+
+The data reader keeps the head descriptor and the ring lines of its next beat
+in flops. It loads the next descriptor from the FIFO in the cycle that issues
+the last beat of the current one, so the drain runs at one beat per cycle
+across entries. A descriptor that finds the FIFO empty takes one cycle more to
+its first read than a read straight from the FIFO would.
+
 ``p_rcv_count_o`` counts posted entries committed. Its value one cycle after
 the beat that committed a TLP includes that TLP. Each non-posted entry records
 it in ``stamp``. ``hnt_completer`` counts posted entries finished
@@ -213,12 +224,57 @@ free tag or log space. A read request records the number of
 write TLPs whose last byte was accepted so far, and its first TLP is queued
 only after that many write TLPs have been queued.
 
+Application messages are ordered against write data in the write engine, since
+the message itself travels through ``hnt_msg_err``. The two units share three
+signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``msg_accept``
+     - ``hnt_msg_err``
+     - An application message is taken on ``msg_tx`` in this cycle.
+   * - ``msg_wait``
+     - ``hnt_msg_err``
+     - That message sits in the output register, not yet in the Msg queue.
+   * - ``msg_release``
+     - ``hnt_tx_req``
+     - Every write TLP ahead of the message has its start beat in the P
+       queue. Registered, and held until the message leaves.
+
+At ``msg_accept`` the write engine records the count of data beats taken,
+this cycle's beat included, as the message's mark. A TLP whose last beat lies
+before the mark goes ahead of the message. ``msg_release`` rises once no
+started TLP still has its start beat short of the P queue and the next TLP to
+start ends at or past the mark, or no write is pending at all. While
+``msg_wait`` is high, a TLP that ends at or past the mark does not start, so it
+reaches the P queue at least two cycles after the message enters the Msg
+queue. The arbiter numbers a P start beat before a message entering in the
+same cycle, which is why the release may come in the cycle of the last start
+beat ahead. The Msg queue keeps the room the message was taken with, because
+only ``hnt_msg_err`` fills it. Error messages carry no mark and leave when
+the output register is free. With no write pending, an application message
+enters the Msg queue two cycles after it is taken.
+
+The start check of a write TLP (its last data beat taken) and the message
+block are registered. Both are one cycle old, so a TLP does not start in the
+cycle after stage B loads. Behind a TLP of two or more beats this costs
+nothing, and it keeps the 24-bit compares out of the path from the sequencer
+to the stage load enables and the page registers.
+
 When ``bme`` clears, the current requests end at the next TLP boundary. The
 rest of an aborted write's data is accepted and discarded. The rest of an
 aborted read is handed to ``hnt_tag_cpl`` as one placeholder request
 (``aborted`` set), which takes a tag but sends no TLP, and whose beats are
 delivered with ``err`` set. A placeholder withdrawn for a later change is
 formed again as a placeholder, even when that change sets ``bme`` again.
+Both engines count the requests accepted while their copy of ``bme`` is low
+(the fill level of the request queue while it is low, less one per request
+that reaches the split) and abort those too when ``bme`` is set again before
+they reach the split.
 A write TLP is handed to the arbiter only once its last byte has been
 accepted, because the arbiter orders a read behind every posted TLP whose first
 beat it holds. The data intake holds eight beats (a 512-byte TLP) for this.
@@ -239,6 +295,17 @@ older in-flight completion of the same tag, lane 0 of a beat before lane 1.
 Completion timers start at ``rd_sent_*``, which must come at least one cycle
 after the tag's grant, since the grant is recorded in the cycle after the
 handshake.
+
+Each tag keeps the Requester ID its read header was built with, and the check
+compares against it. The read engine forms a header with its adopted ID and
+withdraws a waiting request when a change is pending, so a request takes the
+``requester_id`` of ``cfg_next`` from the cycle it is first presented, and
+keeps it while it waits. A request first presented while a change is pending
+takes the ID of the cycle before, because the read engine may present a
+header built before the change in the first cycle of the change.
+``tags_pending_o`` counts live tags (the transactions-pending status), while
+``tags_busy_o`` also counts tags in quarantine and holds the receive MPS limit
+for completions.
 
 Descriptors sit in one ring shared by all streams, numbered in arrival order
 like the commit records that free the log tail. The ring holds 1,024
@@ -262,7 +329,9 @@ Configuration control
 ``drain_mark_o``, waits for ``drain_done_i`` and acknowledges. A struct with
 ``flr`` set raises ``fn_reset_o``, waits for every ``fn_idle`` and
 acknowledges; ``fn_reset_o`` stays high until a struct with ``flr`` low is
-acknowledged. ``link_reset_o`` follows link down one cycle later (it is registered), and after ``rst_n`` it stays
-high until ``fc_link_up`` has been seen low and then high. ``hnt_cfg_ctl``
+acknowledged. ``link_reset_o`` follows link down one cycle later (it is
+registered). It is also high from ``rst_n`` until the first cycle after
+``fc_link_up`` is seen high, since a reset comes only with the link down.
+``hnt_cfg_ctl``
 trusts ``cfg_adopted``, ``fn_idle`` and ``drain_done`` only from the second
 cycle after the change they answer, and ``drain_done`` must be a level.

@@ -401,6 +401,17 @@ request. A write TLP that still lacks data may follow the read. Reads are never
 ordered behind a write that has not completed its TLPs. Everything else between
 the two ports is free.
 
+Messages from ``msg_tx`` meet write data by the same cut. When a message is
+accepted, every write TLP whose last byte has already been accepted on the
+data port (in this cycle included) is queued before the message, and every
+other write TLP is queued after it. This holds for write TLPs still inside the
+block when the message is accepted. On the link the posted order rules below
+apply, so a later write TLP with Relaxed Ordering set may still pass the
+message. The message waits for the write TLPs ahead of it, so ``msg_tx_ready``
+stays low meanwhile, and a write TLP queued after it waits for the message.
+ERR_COR, ERR_NONFATAL and ERR_FATAL messages, which the block forms itself,
+have no order against DMA writes or application messages.
+
 Transmit order
 ~~~~~~~~~~~~~~
 
@@ -602,7 +613,10 @@ Resets
      - Keeps
    * - ``rst_n``
      - Everything, flow-control state included. Afterwards the block ignores
-       the DLL until ``fc_link_up`` has been seen low and then high.
+       the DLL until ``fc_link_up`` is high. The link counts as seen low at
+       every reset, because ``rst_n`` comes only with the link down, so
+       ``fc_link_up`` may rise in any cycle after ``rst_n`` rises, the first
+       one included.
      - nothing
    * - FLR (``cfg.flr``)
      - DMA requests, queued DMA and message TLPs not yet chosen for the link,
@@ -624,6 +638,11 @@ Rules:
   all-zero ``hnt_cfg_t`` (Bus Master Enable and Memory Space Enable clear,
   every BAR disabled).
 * While ``rst_n`` is asserted no port accepts or presents a transfer.
+* ``rst_n`` is released through a two-stage synchronizer. Counting the rising
+  edges of ``clk`` that sample ``rst_n`` high, the ports can first accept a
+  transfer at the fourth such edge, or at the edge after the first one that
+  samples ``fc_link_up`` high, whichever is later. This is the first cycle
+  after ``rst_n`` ends in the sense of the rule below.
 * FLR starts when ``cfg_ack`` answers a struct with ``flr`` set. From then on
   the function stays in reset until a struct with ``flr`` low is acknowledged.
   While the function is in reset (FLR or link down) the DMA, target and
@@ -639,11 +658,13 @@ Rules:
   function leaves reset. A request whose response was accepted whole on the
   target port before the reset began is answered. Every answered request, and
   every UR that the block answers itself ahead of the last answered request,
-  is completed as usual (split at RCB and MPS, each completion TLP whole). The
-  first request still owed a response, or not yet accepted on ``tgt_np``, is
-  cancelled together with every request after it. A UR that the block answers
-  itself and that lies between the last answered request and the first
-  cancelled one may be completed or cancelled.
+  is completed as usual, each completion TLP whole. A completion started after
+  ``cfg_req`` rose may already be split at the RCB and MPS of the struct that
+  requested the FLR, as for any change of those fields. The first request
+  still owed a response, or not yet accepted on ``tgt_np``, is cancelled
+  together with every request after it. A UR that the block answers itself and
+  that lies between the last answered request and the first cancelled one may
+  be completed or cancelled.
 * The FLR acknowledge waits until every completion of an answered request has
   been queued whole for transmission. They are sent like other queued
   completions, so completion credits withheld by the link partner can delay the
@@ -686,10 +707,8 @@ Received messages are handled as follows. Supported messages go to
 
 The block sends ERR_COR, ERR_NONFATAL and ERR_FATAL as the reporting enables
 direct (PCIe specification, section 6.2), and the application's messages from
-``msg_tx``. Both are posted and keep posted order with DMA writes: a message
-accepted on ``msg_tx`` leaves after every write TLP whose last byte was
-accepted before it, and before every write TLP whose first data beat is
-accepted after it.
+``msg_tx``. Both are posted. The order of application messages against DMA
+writes is given under Transmit requests.
 
 An Unsupported Request, an Unexpected Completion and a Completer Abort whose
 severity is non-fatal are handled as Advisory Non-Fatal when the block answers

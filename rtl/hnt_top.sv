@@ -106,6 +106,7 @@ module hnt_top
   logic                       fn_reset;
   logic                       link_reset;
   logic                       tags_pending;
+  logic                       tags_busy;
 
   hnt_cfg_ctl #(
       .NumUnits(NumCfgUnits)
@@ -180,7 +181,7 @@ module hnt_top
       .cfg_next_i      (cfg_next),
       .cfg_pend_i      (cfg_pend),
       .cfg_adopted_o   (cfg_adopted[UnitParse]),
-      .tags_pending_i  (tags_pending),
+      .tags_pending_i  (tags_busy),
       .fn_reset_i      (fn_reset),
       .seg_beat_valid_o(seg_beat_valid),
       .seg_data_o      (seg_data),
@@ -298,6 +299,9 @@ module hnt_top
   logic         np_ready;
   hnt_tx_beat_t np_beat;
   hnt_tx_meta_t np_meta;
+  logic         msg_accept;
+  logic         msg_wait;
+  logic         msg_release;
 
   hnt_tx_req #(
       .dma_wr_req_t(dma_wr_req_t),
@@ -333,6 +337,9 @@ module hnt_top
       .np_ready_i         (np_ready),
       .np_beat_o          (np_beat),
       .np_meta_o          (np_meta),
+      .msg_accept_i       (msg_accept),
+      .msg_wait_i         (msg_wait),
+      .msg_release_o      (msg_release),
       .fn_idle_o          (fn_idle[UnitTxReq])
   );
 
@@ -364,6 +371,7 @@ module hnt_top
       .dma_rd_ready_i  (dma_rd_ready),
       .dma_rd_o        (dma_rd),
       .tags_pending_o  (tags_pending),
+      .tags_busy_o     (tags_busy),
       .err_o           (err_src[ErrSrcTag1:ErrSrcTag0]),
       .timeout_err_o   (err_src[ErrSrcTimeout]),
       .fn_idle_o       (fn_idle[UnitTag])
@@ -402,6 +410,9 @@ module hnt_top
       .msg_ready_i      (msg_ready),
       .msg_beat_o       (msg_beat),
       .msg_meta_o       (msg_meta),
+      .msg_accept_o     (msg_accept),
+      .msg_wait_o       (msg_wait),
+      .msg_release_i    (msg_release),
       .fn_idle_o        (fn_idle[UnitMsgErr])
   );
 
