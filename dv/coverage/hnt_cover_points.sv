@@ -31,6 +31,9 @@ module hnt_cover_points
 
   localparam int unsigned CountW = 10;
   localparam int unsigned ManyTags = 200;
+  localparam int unsigned CqEntryBytes = 16;
+  localparam int unsigned MsixBytes = 4;
+  localparam int unsigned PageBytes = 4096;
 
   // HEADER FIELDS
   function automatic dw_t header_dw(beat_t data, int unsigned lane, int unsigned index);
@@ -192,6 +195,81 @@ module hnt_cover_points
     end
   end
 
+  // OPEN WRITES BY SIZE
+  // Done responses carry the request id, so the size class of each open id is
+  // kept. A reused id that is still open replaces its earlier request.
+  typedef enum logic [1:0] {
+    WrOther,
+    WrCqEntry,
+    WrPage
+  } wr_class_e;
+
+  wr_class_e                 wr_class_q      [2**DmaIdW];
+  logic      [2**DmaIdW-1:0] wr_open_q;
+  logic      [   CountW-1:0] cq_open_q;
+  logic      [   CountW-1:0] page_open_q;
+  logic      [   CountW-1:0] cq_open_d;
+  logic      [   CountW-1:0] page_open_d;
+  logic                      wr_accept;
+  wr_class_e                 wr_accept_class;
+
+  assign wr_accept = dma_wr_req_valid && dma_wr_req_ready;
+
+  always_comb begin
+    if (dma_wr_req.len == DmaLenW'(CqEntryBytes)) begin
+      wr_accept_class = WrCqEntry;
+    end else if (dma_wr_req.len >= DmaLenW'(PageBytes)) begin
+      wr_accept_class = WrPage;
+    end else begin
+      wr_accept_class = WrOther;
+    end
+  end
+
+  always_comb begin
+    cq_open_d   = cq_open_q;
+    page_open_d = page_open_q;
+    if (dma_wr_done_valid && wr_open_q[dma_wr_done.id]) begin
+      cq_open_d   = cq_open_d - CountW'(wr_class_q[dma_wr_done.id] == WrCqEntry);
+      page_open_d = page_open_d - CountW'(wr_class_q[dma_wr_done.id] == WrPage);
+    end
+    if (wr_accept && wr_open_q[dma_wr_req.id]
+        && !(dma_wr_done_valid && (dma_wr_done.id == dma_wr_req.id))) begin
+      cq_open_d   = cq_open_d - CountW'(wr_class_q[dma_wr_req.id] == WrCqEntry);
+      page_open_d = page_open_d - CountW'(wr_class_q[dma_wr_req.id] == WrPage);
+    end
+    if (wr_accept) begin
+      cq_open_d   = cq_open_d + CountW'(wr_accept_class == WrCqEntry);
+      page_open_d = page_open_d + CountW'(wr_accept_class == WrPage);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_open_q   <= '0;
+      cq_open_q   <= '0;
+      page_open_q <= '0;
+    end else if (flr_taken || link_down) begin
+      wr_open_q   <= '0;
+      cq_open_q   <= '0;
+      page_open_q <= '0;
+    end else begin
+      if (dma_wr_done_valid) begin
+        wr_open_q[dma_wr_done.id] <= 1'b0;
+      end
+      if (wr_accept) begin
+        wr_open_q[dma_wr_req.id] <= 1'b1;
+      end
+      cq_open_q   <= cq_open_d;
+      page_open_q <= page_open_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_accept) begin
+      wr_class_q[dma_wr_req.id] <= wr_accept_class;
+    end
+  end
+
   assign link_fell = link_up_q && !fc_link_up;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,10 +299,6 @@ module hnt_cover_points
 
   rx_two_cpl_starts :
   cover property (@(posedge clk) disable iff (!rst_n) rx_valid && (&rx_sop) && (&rx_cpl_start));
-
-  rx_discard_then_start :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rx_valid && rx_eop[0] && rx_discard[0] && rx_sop[1]);
 
   // TRANSMIT
   tx_end_then_start :
@@ -299,7 +373,11 @@ module hnt_cover_points
 
   corner_mps_512_to_128 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      cfg_taken && (mps_q == Size512) && (cfg.mps == Size128) && (writes_open_q != '0));
+      cfg_taken && (mps_q == Size512) && (cfg.mps == Size128) && (page_open_q != '0));
+
+  corner_discard_then_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rx_valid && rx_eop[0] && rx_discard[0] && rx_sop[1]);
 
   corner_flr_200_tags :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -307,8 +385,7 @@ module hnt_cover_points
 
   corner_msix_behind_cq :
   cover property (@(posedge clk) disable iff (!rst_n)
-      dma_wr_req_valid && dma_wr_req_ready && (dma_wr_req.len == DmaLenW'(4))
-      && (writes_open_q != '0));
+      wr_accept && (dma_wr_req.len == DmaLenW'(MsixBytes)) && (cq_open_q != '0));
 
 endmodule
 
