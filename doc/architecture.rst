@@ -113,6 +113,17 @@ overflow. The parser must set ``store`` on every posted TLP with data and give
 ``data_credits`` as ceil(Length/4), which assertions check. A TLP arriving when its
 credits are not free is a Receiver Overflow and is dropped.
 
+A TLP starting in lane 1 may use the credits of a lane-0 TLP dropped in the
+same beat. The counters get those back one cycle later, so a free count can be
+negative for that cycle. Its top bit is read as a sign, and a negative count
+admits nothing.
+
+The data reader keeps the head descriptor and the ring lines of its next beat
+in flops. It loads the next descriptor from the FIFO in the cycle that issues
+the last beat of the current one, so the drain runs at one beat per cycle
+across entries. A descriptor that finds the FIFO empty takes one cycle more to
+its first read than a read straight from the FIFO would.
+
 ``p_rcv_count_o`` counts posted entries committed. Its value one cycle after
 the beat that committed a TLP includes that TLP. Each non-posted entry records
 it in ``stamp``. ``hnt_completer`` counts posted entries finished
@@ -125,13 +136,36 @@ Completer
 
 The completer pops posted and non-posted entries, drives the posted and
 non-posted target channels and keeps a context FIFO of eight outstanding
-non-posted requests. Responses are matched in order. A context whose request
-was cancelled by ``fn_reset_i`` stays in the FIFO marked cancelled, and its
-response is accepted and discarded. Completions are formed beat by beat into
-the Cpl queue of ``hnt_tx_arb``, split at RCB and MPS, with RCB and MPS read
-when each completion TLP is formed. The Cpl queue holds at least two TLPs of
-the largest size, so the ready of the queue paces the target response channel
-one TLP at a time.
+non-posted requests. Responses are matched in order. The FIFO has three
+pointers: the writer, the response pointer (the next context owed a response)
+and the head (the next context to be completed). Responses enter a window of
+three beats, from which the former builds completions beat by beat into the
+Cpl queue of ``hnt_tx_arb``, split at RCB and MPS, with RCB and MPS read when
+each completion TLP is formed. The Cpl queue holds at least two TLPs of the
+largest size, so the ready of the queue paces the target response channel one
+TLP at a time.
+
+Function reset and link down are handled as follows:
+
+* The first cycle of ``fn_reset_i`` decides which contexts are cancelled.
+  Contexts between the head and the response pointer are answered and are
+  kept. From the response pointer on, the first context that is not a local UR
+  and every context after it are marked cancelled. Local URs before it are
+  kept, and the response pointer steps over them during the reset.
+* In the same cycle the window drops the beats already taken for the context
+  at the response pointer, which are its youngest beats.
+* The former goes on forming the kept contexts while ``fn_reset_i`` is high. A
+  beat offered in the first cycle may still be taken. If the current context
+  is cancelled with a completion partly written, the former pulses
+  ``cpl_abort_o`` in the next cycle with ``cpl_valid_o`` low, and the Cpl
+  queue drops that TLP.
+* ``tgt_rsp_ready_o`` stays low during the reset. A cancelled context stays in
+  the FIFO until its response has been accepted and discarded after the reset.
+* ``fn_idle_o`` rises once no kept context is left, the window is empty and
+  the posted and issue stages are idle. With kept contexts, that is the cycle
+  after the last beat of the last kept completion is taken.
+* ``link_reset_i`` cancels every context and empties the window, and the
+  former stops at once, because the arbiter clears the Cpl queue.
 
 Transmit queue entries
 ----------------------
@@ -156,12 +190,51 @@ is stored whole, its credits suffice and:
 * read: both posted queues' oldest unchosen TLPs are not older than its stamp
 * completion without RO: as a read
 
+Each queue keeps its two oldest entries in registers (the head and the second
+head), with their order flags. The flags are formed one cycle ahead from the
+oldest unchosen sequence numbers of that cycle, for every entry that a pop can
+bring to the front, and the pop only selects among them. A flag one cycle old
+is never ahead of the present marks, so it can only hold a TLP back for a
+cycle (a read right behind a posted TLP chosen in the previous cycle).
+
 Deficit round robin chooses among eligible heads with a quantum per class in
-DWs. The output stage packs TLPs at lane boundaries and drives a registered
-output with a skid, so ``tx_wait`` reaches one register only. A read's tag is
-reported on ``rd_sent_*`` when its last beat transfers. ``drain_mark_i`` marks
-the TLPs queued so far, and ``drain_done_o`` rises when all of them have
-transferred.
+DWs. When the chosen TLP fits one lane (at most 8 DWs), a second TLP is chosen
+in the same cycle from the second head of the same class or the head of
+another class:
+
+* its order flags are those of the cycle, which do not count the first TLP as
+  chosen, so a second never passes anything that the first would have to
+  wait for
+* a second head of the same queue is checked against the credits of both
+  (the queue keeps the sum of their data credits in a register), and the head
+  of another queue only if it is of another credit type, checked alone (so P
+  and Msg heads never pair)
+* it is searched in round-robin order after the first class, the first class
+  last, among classes whose deficit stays positive after the first (same
+  class) or with one quantum added (other classes)
+* its size is charged to its class deficit in the same cycle, on top of what
+  the first choice leaves that class
+
+The second TLP behind every possible first class, and every deficit and
+credit headroom the pair can leave, is formed from registers in parallel with
+the first choice, which only selects. Both grants enter a four-entry grant
+FIFO that takes and gives two per cycle and shifts toward its output, so the
+output stage reads the two oldest grants from flops.
+
+Credits are checked with the modular rule reduced to short compares: a finite
+headroom never exceeds the outstanding maximum (127 headers, 2,047 data
+credits), so a head fits when the header headroom is not zero and its data
+credits (fewer than 1,024, as for a pair) are not above the data headroom.
+
+The output stage packs TLPs at lane boundaries and drives a registered output
+with a skid, so ``tx_wait`` reaches one register only. A TLP that starts and
+ends in lane 0 is followed in lane 1 of the same beat by the next grant. The
+NP, Cpl and Msg queues keep their beat RAM twice, so two beats of one class
+can be read per cycle, and each queue shows its next two beats from two hold
+registers. The P queue reads one beat per cycle. Every read that starts is
+reported on ``rd_sent_*`` when its beat transfers, two per beat with slot 0
+the older. ``drain_mark_i`` marks the TLPs queued so far, and ``drain_done_o``
+rises when all of them have transferred. A link reset ends a drain at once.
 
 On ``fn_reset_i`` the P, NP and Msg queues drop every TLP not yet chosen,
 while a TLP already chosen (its credits consumed) is still sent. The Cpl queue
@@ -190,12 +263,57 @@ free tag or log space. A read request records the number of
 write TLPs whose last byte was accepted so far, and its first TLP is queued
 only after that many write TLPs have been queued.
 
+Application messages are ordered against write data in the write engine, since
+the message itself travels through ``hnt_msg_err``. The two units share three
+signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``msg_accept``
+     - ``hnt_msg_err``
+     - An application message is taken on ``msg_tx`` in this cycle.
+   * - ``msg_wait``
+     - ``hnt_msg_err``
+     - That message sits in the output register, not yet in the Msg queue.
+   * - ``msg_release``
+     - ``hnt_tx_req``
+     - Every write TLP ahead of the message has its start beat in the P
+       queue. Registered, and held until the message leaves.
+
+At ``msg_accept`` the write engine records the count of data beats taken,
+this cycle's beat included, as the message's mark. A TLP whose last beat lies
+before the mark goes ahead of the message. ``msg_release`` rises once no
+started TLP still has its start beat short of the P queue and the next TLP to
+start ends at or past the mark, or no write is pending at all. While
+``msg_wait`` is high, a TLP that ends at or past the mark does not start, so it
+reaches the P queue at least two cycles after the message enters the Msg
+queue. The arbiter numbers a P start beat before a message entering in the
+same cycle, which is why the release may come in the cycle of the last start
+beat ahead. The Msg queue keeps the room the message was taken with, because
+only ``hnt_msg_err`` fills it. Error messages carry no mark and leave when
+the output register is free. With no write pending, an application message
+enters the Msg queue two cycles after it is taken.
+
+The start check of a write TLP (its last data beat taken) and the message
+block are registered. Both are one cycle old, so a TLP does not start in the
+cycle after stage B loads. Behind a TLP of two or more beats this costs
+nothing, and it keeps the 24-bit compares out of the path from the sequencer
+to the stage load enables and the page registers.
+
 When ``bme`` clears, the current requests end at the next TLP boundary. The
 rest of an aborted write's data is accepted and discarded. The rest of an
 aborted read is handed to ``hnt_tag_cpl`` as one placeholder request
 (``aborted`` set), which takes a tag but sends no TLP, and whose beats are
 delivered with ``err`` set. A placeholder withdrawn for a later change is
 formed again as a placeholder, even when that change sets ``bme`` again.
+Both engines count the requests accepted while their copy of ``bme`` is low
+(the fill level of the request queue while it is low, less one per request
+that reaches the split) and abort those too when ``bme`` is set again before
+they reach the split.
 A write TLP is handed to the arbiter only once its last byte has been
 accepted, because the arbiter orders a read behind every posted TLP whose first
 beat it holds. The data intake holds eight beats (a 512-byte TLP) for this.
@@ -278,7 +396,9 @@ Configuration control
 ``drain_mark_o``, waits for ``drain_done_i`` and acknowledges. A struct with
 ``flr`` set raises ``fn_reset_o``, waits for every ``fn_idle`` and
 acknowledges; ``fn_reset_o`` stays high until a struct with ``flr`` low is
-acknowledged. ``link_reset_o`` follows link down one cycle later (it is registered), and after ``rst_n`` it stays
-high until ``fc_link_up`` has been seen low and then high. ``hnt_cfg_ctl``
+acknowledged. ``link_reset_o`` follows link down one cycle later (it is
+registered). It is also high from ``rst_n`` until the first cycle after
+``fc_link_up`` is seen high, since a reset comes only with the link down.
+``hnt_cfg_ctl``
 trusts ``cfg_adopted``, ``fn_idle`` and ``drain_done`` only from the second
 cycle after the change they answer, and ``drain_done`` must be a level.

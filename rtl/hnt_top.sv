@@ -234,6 +234,11 @@ module hnt_top
   logic         cpl_ready;
   hnt_tx_beat_t cpl_beat;
   hnt_tx_meta_t cpl_meta;
+  // The arbiter has no input yet to drop a completion left partly written by
+  // a function reset, so the abort pulse is not connected there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         cpl_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         rx_msg_valid;
   logic         rx_msg_ready;
   hnt_msg_t     rx_msg;
@@ -248,6 +253,7 @@ module hnt_top
       .cfg_pend_i     (cfg_pend),
       .cfg_adopted_o  (cfg_adopted[UnitCompleter]),
       .fn_reset_i     (fn_reset),
+      .link_reset_i   (link_reset),
       .p_hdr_valid_i  (p_hdr_valid),
       .p_hdr_ready_o  (p_hdr_ready),
       .p_hdr_i        (p_hdr),
@@ -272,6 +278,7 @@ module hnt_top
       .cpl_ready_i    (cpl_ready),
       .cpl_beat_o     (cpl_beat),
       .cpl_meta_o     (cpl_meta),
+      .cpl_abort_o    (cpl_abort),
       .rx_msg_valid_o (rx_msg_valid),
       .rx_msg_ready_i (rx_msg_ready),
       .rx_msg_o       (rx_msg),
@@ -292,6 +299,9 @@ module hnt_top
   logic         np_ready;
   hnt_tx_beat_t np_beat;
   hnt_tx_meta_t np_meta;
+  logic         msg_accept;
+  logic         msg_wait;
+  logic         msg_release;
 
   hnt_tx_req #(
       .dma_wr_req_t(dma_wr_req_t),
@@ -327,6 +337,9 @@ module hnt_top
       .np_ready_i         (np_ready),
       .np_beat_o          (np_beat),
       .np_meta_o          (np_meta),
+      .msg_accept_i       (msg_accept),
+      .msg_wait_i         (msg_wait),
+      .msg_release_o      (msg_release),
       .fn_idle_o          (fn_idle[UnitTxReq])
   );
 
@@ -397,6 +410,9 @@ module hnt_top
       .msg_ready_i      (msg_ready),
       .msg_beat_o       (msg_beat),
       .msg_meta_o       (msg_meta),
+      .msg_accept_o     (msg_accept),
+      .msg_wait_o       (msg_wait),
+      .msg_release_i    (msg_release),
       .fn_idle_o        (fn_idle[UnitMsgErr])
   );
 
