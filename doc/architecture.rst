@@ -361,11 +361,12 @@ into a bank that has a free line and that the reader will not read in the
 next cycle, and the bank write itself takes place in that next cycle from
 registers. Each bank keeps a bitmap of its free lines and a registered pick of
 the lowest free one, so a line is taken without a search. The choice of banks
-looks at no tag state. A cycle later the store links each line into its
-tag's chain in address order (first line per tag, next line per line, count
-per tag), or gives it back to its bank when its read has failed or ended. A
-tag is not granted again while a line of it waits in the buffer, so a line
-is never chained into a later read of the same tag.
+looks at no tag state. The tag state is looked up with the drain, and a
+cycle later the store links each line into its tag's chain in address order
+(first line per tag, next line per line, count per tag), or gives it back to
+its bank when its read had failed or ended. A tag is not granted again while
+a line of it waits in the buffer or to be chained, so a line is never chained
+into a later read of the same tag.
 
 The reader starts a tag only when all its lines are chained, or when it has
 failed, and then follows the chain, one line per beat, so beat k of a read is
@@ -374,19 +375,20 @@ cycle in a command stage before it issues, so the bank of the next read is
 known from registers. When the output queue may be full, that bank is not
 held back from writes, and a read that meets a write waits a cycle. A line is
 freed to its bank when its read is issued, because the beat then lives in the
-output queue. A failed tag delivers error beats, reading and freeing the
-lines it has. A read
-that fails by a mismatch, poisoned data, a malformed part or a completion
-before it was sent is quarantined like a timed-out one, because later parts of
-it may still arrive. UR or CA status and aborted placeholders free the tag at
+output queue, and reaches its bitmap a cycle later. A failed tag delivers
+error beats, reading and freeing the lines it has. It starts at least two
+cycles after its failure shows, so a line drained just before the failure
+is chained before the reader counts the tag's lines. A read that fails by a
+mismatch, poisoned data, a malformed part or a completion before it was sent
+is quarantined like a timed-out one, because later parts of it may still
+arrive. UR or CA status and aborted placeholders free the tag at
 once. A tag and its reservation are freed when the read's last beat is
 accepted on the read-data port.
 
 The buffer depth and the drain of four lines a cycle are not proved to
 suffice. Overflow needs more than four line writes a cycle for several
 cycles while the free lines sit in fewer than four banks, and an assertion
-flags it.
-Error events leave on the lane where the completion ends.
+flags it. Error events leave on the lane where the completion ends.
 
 Configuration control
 ---------------------
