@@ -335,13 +335,10 @@ Completion timers start at ``rd_sent_*``, which must come at least one cycle
 after the tag's grant, since the grant is recorded in the cycle after the
 handshake.
 
-Each tag keeps the Requester ID its read header was built with, and the check
-compares against it. The read engine forms a header with its adopted ID and
-withdraws a waiting request when a change is pending, so a request takes the
-``requester_id`` of ``cfg_next`` from the cycle it is first presented, and
-keeps it while it waits. A request first presented while a change is pending
-takes the ID of the cycle before, because the read engine may present a
-header built before the change in the first cycle of the change.
+Each tag keeps the Requester ID that its read TLP carries, which the read
+engine gives with the tag request (``requester_id`` of ``hnt_tag_req_t``),
+and the check compares each completion against it, so a change of the ID
+fails no outstanding read.
 ``tags_pending_o`` counts live tags (the transactions-pending status), while
 ``tags_busy_o`` also counts tags in quarantine and holds the receive MPS limit
 for completions.

@@ -70,7 +70,6 @@ module hnt_tag_table_fv
       .alloc_i        (alloc),
       .alloc_tag_i    (alloc_tag),
       .alloc_req_i    (alloc_req_i),
-      .alloc_rid_i    ('0),
       .rd_sent_valid_i(rd_sent_valid_i),
       .rd_sent_tag_i  (rd_sent_tag_i),
       .upd_valid_i    (upd_valid_i),

@@ -12,11 +12,10 @@ module hnt_cpl_space
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the address range of a request takes space
     input  hnt_tag_req_t              req_i,
-    input  logic                      alloc_i,
-    input  hnt_tag_req_t              alloc_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      grant_i,
     output logic                      space_ok_o,
-    output logic         [CountW-1:0] chunks_o,
+    output logic         [CountW-1:0] chunks_o,      // lines of the last grant, a cycle later
     // DELIVERY
     input  logic                      free_i,
     input  logic         [CountW-1:0] free_chunks_i
@@ -25,46 +24,45 @@ module hnt_cpl_space
   localparam int unsigned FreeW = $clog2(NumLines + 1);
   localparam int unsigned SpanSumW = DmaLenW + 1;
 
-  // One line per 64-byte chunk of the read's address range
+  // One line per 64-byte chunk of the read's address range. The check
+  // compares the last chunk's number, one less than the count, to keep an
+  // adder off the ready path.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [CountW-1:0] req_chunks(hnt_tag_req_t req);
-    logic [SpanSumW-1:0] end_offset;
-    end_offset = SpanSumW'(req.addr[5:0]) + SpanSumW'(req.len) - 1'b1;
-    return req.aborted ? '0 : CountW'((end_offset >> 6) + 1'b1);
-  endfunction
+  // The offset inside the last chunk is not needed
+  logic [SpanSumW-1:0] end_offset;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [SpanSumW-7:0] last_chunk;
+  logic [  CountW-1:0] chunks;
+  logic [   FreeW-1:0] free_q;
 
-  logic [CountW-1:0] chunks;
-  logic [CountW-1:0] alloc_chunks;
-  logic [ FreeW-1:0] free_q;
-  logic [ FreeW-1:0] avail;
+  assign end_offset = SpanSumW'(req_i.addr[5:0]) + SpanSumW'(req_i.len) - 1'b1;
+  assign last_chunk = end_offset[SpanSumW-1:6];
+  assign chunks     = req_i.aborted ? '0 : CountW'(last_chunk + 1'b1);
+  assign space_ok_o = req_i.aborted || 32'(last_chunk) < 32'(free_q);
 
-  assign chunks       = req_chunks(req_i);
-  assign alloc_chunks = req_chunks(alloc_req_i);
-  assign chunks_o     = alloc_chunks;
-
-  // A grant takes its lines a cycle later, when it is recorded, so the check
-  // of the next request sees the recorded one as already taken
-  assign avail        = free_q - (alloc_i ? FreeW'(alloc_chunks) : '0);
-  assign space_ok_o   = FreeW'(chunks) <= avail;
-
+  // A grant takes its lines at once, so the check of the next cycle sees them
+  // taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_q <= FreeW'(NumLines);
     end else if (fn_reset_i) begin
       free_q <= FreeW'(NumLines);
     end else begin
-      free_q <= avail + (free_i ? FreeW'(free_chunks_i) : '0);
+      free_q <= free_q - (grant_i ? FreeW'(chunks) : '0) + (free_i ? FreeW'(free_chunks_i) : '0);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    chunks_o <= chunks;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   free_bound :
   assert property (@(posedge clk) disable iff (!rst_n) free_q <= FreeW'(NumLines));
-  alloc_fits :
+  grant_fits :
   assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
-    alloc_i |-> FreeW'(alloc_chunks) <= free_q);
+    grant_i |-> FreeW'(chunks) <= free_q);
 `endif
 
 endmodule

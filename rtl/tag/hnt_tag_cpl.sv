@@ -7,10 +7,11 @@ module hnt_tag_cpl
     input  logic                           clk,
     input  logic                           rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only four fields are used
+    // Only three fields are used, and all of them are adopted at once, so the
+    // pending flag is read by the assertions alone
     input  hnt_cfg_t                       cfg_next_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           cfg_pend_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           cfg_adopted_o,
     input  logic                           fn_reset_i,
     // ALLOCATION
@@ -49,7 +50,6 @@ module hnt_tag_cpl
 
   // CONFIGURATION
   typedef struct packed {
-    rid_t       requester_id;
     logic       ext_tag_en;
     logic [3:0] cpl_timeout_range;
     logic       cpl_timeout_dis;
@@ -58,7 +58,6 @@ module hnt_tag_cpl
   own_cfg_t cfg_q;
   own_cfg_t cfg_next;
 
-  assign cfg_next.requester_id      = cfg_next_i.requester_id;
   assign cfg_next.ext_tag_en        = cfg_next_i.ext_tag_en;
   assign cfg_next.cpl_timeout_range = cfg_next_i.cpl_timeout_range;
   assign cfg_next.cpl_timeout_dis   = cfg_next_i.cpl_timeout_dis;
@@ -72,29 +71,7 @@ module hnt_tag_cpl
     end
   end
 
-  // REQUESTER ID OF A READ
-  // Each tag keeps the ID its read header was built with. A request keeps
-  // the ID of the cycle it was first presented while it waits, and one first
-  // presented while a change is pending carries the ID from before that cycle.
-  logic req_wait_q;
-  logic req_wait;
-  rid_t req_rid_q;
-  rid_t req_rid;
-
-  assign req_wait = tag_req_valid_i && !tag_req_ready_o;
-  assign req_rid  = (req_wait_q || cfg_pend_i) ? req_rid_q : cfg_next.requester_id;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_wait_q <= 1'b0;
-      req_rid_q  <= '0;
-    end else begin
-      req_wait_q <= req_wait;
-      req_rid_q  <= req_wait ? req_rid : cfg_next.requester_id;
-    end
-  end
-
-  assign cfg_adopted_o = (cfg_q == cfg_next) && (req_rid_q == cfg_next.requester_id);
+  assign cfg_adopted_o = (cfg_q == cfg_next);
 
   // TAG TABLE
   tag_t                                   next_tag;
@@ -130,7 +107,6 @@ module hnt_tag_cpl
   logic         [NumTags-1:0][CountW-1:0] count;
   logic         [NumTags-1:0][       1:0] attr;
   rid_t         [NumTags-1:0]             rid;
-  rid_t                                   alloc_rid_q;
   logic                                   timeout;
 
   assign tag_req_ready_o = next_valid && space_ok && !next_held && !fn_reset_i;
@@ -150,7 +126,6 @@ module hnt_tag_cpl
   always_ff @(posedge clk) begin
     alloc_tag_q <= next_tag;
     alloc_req_q <= tag_req_i;
-    alloc_rid_q <= req_rid;
   end
 
   hnt_tag_table #(
@@ -171,7 +146,6 @@ module hnt_tag_cpl
       .alloc_i        (alloc_q),
       .alloc_tag_i    (alloc_tag_q),
       .alloc_req_i    (alloc_req_q),
-      .alloc_rid_i    (alloc_rid_q),
       .rd_sent_valid_i(rd_sent_valid_i),
       .rd_sent_tag_i  (rd_sent_tag_i),
       .upd_valid_i    (upd_valid),
@@ -268,10 +242,9 @@ module hnt_tag_cpl
       .rst_n        (rst_n),
       .fn_reset_i   (fn_reset_i),
       .req_i        (tag_req_i),
+      .grant_i      (grant),
       .space_ok_o   (space_ok),
       .chunks_o     (alloc_chunks),
-      .alloc_i      (alloc_q),
-      .alloc_req_i  (alloc_req_q),
       .free_i       (free),
       .free_chunks_i(free_chunks)
   );

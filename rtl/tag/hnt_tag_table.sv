@@ -23,7 +23,6 @@ module hnt_tag_table
     // Identity and order fields of the request are kept by the reader
     input  hnt_tag_req_t                           alloc_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  rid_t                                   alloc_rid_i,
     input  logic         [  Lanes-1:0]             rd_sent_valid_i,
     input  tag_t         [  Lanes-1:0]             rd_sent_tag_i,
     // COMPLETION UPDATES, LANE 1 AFTER LANE 0
@@ -336,7 +335,7 @@ module hnt_tag_table
   always_ff @(posedge clk) begin
     for (int t = 0; t < NumTags; t++) begin
       if (alloc_i && alloc_tag_i == tag_t'(t)) begin
-        rid_o[t] <= alloc_rid_i;
+        rid_o[t] <= alloc_req_i.requester_id;
       end
     end
   end

@@ -357,7 +357,7 @@ module tb_hnt_tag_cpl;
       end
       tag_owner[t.tag] = t;
       t.grant_cycle    = cycle;
-      t.rid            = requester_rid;
+      t.rid            = tag_req.requester_id;
       if (t.tag > max_tag) begin
         max_tag = t.tag;
       end
@@ -394,14 +394,15 @@ module tb_hnt_tag_cpl;
       tag_req_valid <= rst_n && req_enable && req_q.size() > 0;
     end
     if (req_q.size() > 0) begin
-      tag_req.addr    <= req_q[0].addr;
-      tag_req.len     <= DmaLenW'(req_q[0].len);
-      tag_req.stream  <= StreamW'(req_q[0].stream);
-      tag_req.id      <= DmaIdW'(req_q[0].id);
-      tag_req.first   <= req_q[0].first;
-      tag_req.last    <= req_q[0].last;
-      tag_req.aborted <= req_q[0].aborted;
-      tag_req.attr    <= {1'b0, req_q[0].ro, req_q[0].ns};
+      tag_req.addr         <= req_q[0].addr;
+      tag_req.len          <= DmaLenW'(req_q[0].len);
+      tag_req.stream       <= StreamW'(req_q[0].stream);
+      tag_req.id           <= DmaIdW'(req_q[0].id);
+      tag_req.first        <= req_q[0].first;
+      tag_req.last         <= req_q[0].last;
+      tag_req.aborted      <= req_q[0].aborted;
+      tag_req.attr         <= {1'b0, req_q[0].ro, req_q[0].ns};
+      tag_req.requester_id <= requester_rid;
     end
   end
 
