@@ -7,7 +7,7 @@ bind hnt_tx_arb hnt_tx_stream_props #(
 ) u_cpl_stream_props (
     .clk    (clk),
     .rst_n  (rst_n),
-    .clear_i(fn_reset_i || link_reset_i),
+    .clear_i(cpl_abort_i || link_reset_i),
     .valid_i(cpl_valid_i),
     .ready_i(cpl_ready_o),
     .beat_i (cpl_beat_i),

@@ -234,11 +234,7 @@ module hnt_top
   logic         cpl_ready;
   hnt_tx_beat_t cpl_beat;
   hnt_tx_meta_t cpl_meta;
-  // The arbiter has no input yet to drop a completion left partly written by
-  // a function reset, so the abort pulse is not connected there.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         cpl_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         rx_msg_valid;
   logic         rx_msg_ready;
   hnt_msg_t     rx_msg;
@@ -444,6 +440,7 @@ module hnt_top
       .rst_n           (core_rst_n),
       .fn_reset_i      (fn_reset),
       .link_reset_i    (link_reset),
+      .cpl_abort_i     (cpl_abort),
       .p_valid_i       (p_valid),
       .p_ready_o       (p_ready),
       .p_beat_i        (p_beat),

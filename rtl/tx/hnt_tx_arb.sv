@@ -16,6 +16,7 @@ module hnt_tx_arb
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          fn_reset_i,
     input  logic                          link_reset_i,
+    input  logic                          cpl_abort_i,  // drop a partly written completion
     // PRODUCERS
     input  logic                          p_valid_i,
     output logic                          p_ready_o,
@@ -121,10 +122,14 @@ module hnt_tx_arb
   logic link_down;
   logic link_clear;
   logic queue_drop;
+  logic cpl_drop;
 
+  // A function reset keeps the completions, whole or still being written. The completer
+  // finishes a partly written one, or drops it with cpl_abort_i.
   assign link_down  = link_reset_i || link_down_q;
   assign link_clear = link_down && !open_q;
   assign queue_drop = fn_reset_i || link_down_q;
+  assign cpl_drop   = cpl_abort_i || link_down_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,7 +283,7 @@ module hnt_tx_arb
       .clk           (clk),
       .rst_n         (rst_n),
       .clear_i       (link_clear),
-      .drop_i        (queue_drop),
+      .drop_i        (cpl_drop),
       .in_valid_i    (in_valid[ClassCpl]),
       .in_ready_o    (in_ready[ClassCpl]),
       .in_beat_i     (in_beat[ClassCpl]),
@@ -761,6 +766,8 @@ module hnt_tx_arb
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Input framing
+  abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_abort_i |-> !cpl_valid_i);
   for (genvar c = 0; c < Classes; c++) begin : g_input
     // verilog_format: off
     in_stable :
@@ -892,17 +899,18 @@ module hnt_tx_arb
       order_fail   = 1'b0;
       passing_fail = 1'b0;
 
-      // drops on function reset
+      // drops on function reset, and of a completion aborted while written
       if (fn_reset_i) begin
         for (int c = 0; c < Classes; c++) begin
           if (tx_class_e'(c) != ClassCpl) begin
             ghost_waiting[c].delete();
             ghost_partial[c] = 1'b0;
-          end else if (ghost_partial[c]) begin
-            void'(ghost_waiting[c].pop_back());
-            ghost_partial[c] = 1'b0;
           end
         end
+      end
+      if (cpl_abort_i && ghost_partial[ClassCpl]) begin
+        void'(ghost_waiting[ClassCpl].pop_back());
+        ghost_partial[ClassCpl] = 1'b0;
       end
 
       // choice against the rules

@@ -392,17 +392,19 @@ module hnt_tx_arb_queue
   // A drop cuts the waiting beats at the drop point, and reads stop there. The outcome of
   // every take count is formed ahead, and the take only selects, because it comes late
   // from the output stage.
-  logic [2:0][1:0] kept_by;
-  logic [2:0][1:0] reads_by;
-  logic [2:0]      trim_by;
-  ptr_t [2:0]      cons_by;
-  ptr_t [2:0]      rd_by;
+  // A take of three never comes. Its entry is formed like the others, so that every
+  // index of the selects below is defined.
+  logic [3:0][1:0] kept_by;
+  logic [3:0][1:0] reads_by;
+  logic [3:0]      trim_by;
+  ptr_t [3:0]      cons_by;
+  ptr_t [3:0]      rd_by;
   ptr_t            readable;
 
   assign readable = (drop_now ? drop_to : wr_q) - rd_q;
 
   always_comb begin
-    for (int unsigned k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < 4; k++) begin
       logic [1:0] left;
       ptr_t       room;
       left        = occupied - 2'(k);

@@ -40,6 +40,7 @@ module tb_hnt_tx_arb;
   logic                            rst_n;
   logic                            fn_reset;
   logic                            link_reset;
+  logic                            cpl_abort;
   logic         [Classes-1:0]      in_valid;
   logic         [Classes-1:0]      in_ready;
   hnt_tx_beat_t [Classes-1:0]      in_beat;
@@ -64,6 +65,7 @@ module tb_hnt_tx_arb;
       .rst_n           (rst_n),
       .fn_reset_i      (fn_reset),
       .link_reset_i    (link_reset),
+      .cpl_abort_i     (cpl_abort),
       .p_valid_i       (in_valid[ClsP]),
       .p_ready_o       (in_ready[ClsP]),
       .p_beat_i        (in_beat[ClsP]),
@@ -163,6 +165,7 @@ module tb_hnt_tx_arb;
   // PRODUCERS
   Tlp driving[Classes];
   int beat_index[Classes];
+  bit producer_reset_q;  // function reset seen at the last edge
 
   function automatic hnt_tx_beat_t beat_of(Tlp t, int k);
     hnt_tx_beat_t b;
@@ -193,6 +196,8 @@ module tb_hnt_tx_arb;
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= '0;
+      cpl_abort <= 1'b0;
+      producer_reset_q = 1'b0;
       for (int c = 0; c < Classes; c++) driving[c] = null;
     end else begin
       // handshakes of this edge, posted numbered P first
@@ -219,8 +224,19 @@ module tb_hnt_tx_arb;
       end
 
       // next beats
+      cpl_abort <= 1'b0;
       for (int c = 0; c < Classes; c++) begin
-        if (fn_reset || link_reset) begin
+        // At a function reset the completion being written is finished, or at times
+        // abandoned with an abort pulse, as the completer does for a cancelled request.
+        if (c == ClsCpl && fn_reset && !link_reset && !producer_reset_q && driving[c] != null
+            && beat_index[c] != 0 && $urandom_range(1) == 0) begin
+          in_valid[c] <= 1'b0;
+          cpl_abort <= 1'b1;
+          driving[c].must_drop = 1'b1;
+          driving[c].droppable = 1'b1;
+          if (trace) $display("[%0d] TLP %0d aborted", cycle, driving[c].id);
+          driving[c] = null;
+        end else if (link_reset || (fn_reset && c != ClsCpl)) begin
           in_valid[c] <= 1'b0;
           if (driving[c] != null && beat_index[c] != 0) begin
             driving[c].must_drop = 1'b1;
@@ -244,6 +260,7 @@ module tb_hnt_tx_arb;
           end
         end
       end
+      producer_reset_q = fn_reset;
     end
   end
 
@@ -585,10 +602,6 @@ module tb_hnt_tx_arb;
           t = pending[c][i];
           if (t.started) continue;
           if (c != ClsCpl) t.droppable = 1'b1;
-          else if (!t.whole) begin
-            t.droppable = 1'b1;
-            t.must_drop = 1'b1;
-          end
         end
       end
     end
@@ -687,6 +700,7 @@ module tb_hnt_tx_arb;
     rst_n = 1'b0;
     fn_reset = 1'b0;
     link_reset = 1'b1;
+    cpl_abort = 1'b0;
     fc_limit_valid = 1'b0;
     fc_limit = '0;
     drain_mark = 1'b0;
