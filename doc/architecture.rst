@@ -238,7 +238,10 @@ rises when all of them have transferred. A link reset ends a drain at once.
 
 On ``fn_reset_i`` the P, NP and Msg queues drop every TLP not yet chosen,
 while a TLP already chosen (its credits consumed) is still sent. The Cpl queue
-keeps whole TLPs and drops a partly written one. On ``link_reset_i`` the
+keeps its TLPs and goes on taking beats, so the completer can finish a
+partly written completion during the reset. It drops a partly written TLP
+only on ``cpl_abort_i``, a one-cycle pulse from the completer with
+``cpl_valid`` low. On ``link_reset_i`` the
 credit limits clear at once, no new TLP is chosen, a TLP partly sent to the
 DLL is finished, and then every queue is emptied. ``hnt_top`` closes a receive
 TLP cut short by link down as nullified in lane 0, so every unit rolls it
