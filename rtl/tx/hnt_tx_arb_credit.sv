@@ -34,9 +34,52 @@ module hnt_tx_arb_credit
 
   localparam int unsigned Types = 3;
 
-  // LIMIT INPUT REGISTER
-  logic        strobe_q;
-  hnt_fc_cnt_t limit_in_q;
+  // CREDIT STATE
+  // The counters hold what is left (limit minus consumed) so the send check is one compare.
+  logic                          init_seen_q;
+  logic [Types-1:0]              hdr_inf_q;
+  logic [Types-1:0]              data_inf_q;
+  logic [Types-1:0][ HdrCrW-1:0] hdr_limit_q;
+  logic [Types-1:0][DataCrW-1:0] data_limit_q;
+  logic [Types-1:0][ HdrCrW-1:0] hdr_avail_q;
+  logic [Types-1:0][DataCrW-1:0] data_avail_q;
+  logic [Types-1:0]              apply;
+
+  // PER-TYPE VIEW OF THE LIMITS AT THE INPUT
+  logic [Types-1:0][ HdrCrW-1:0] in_hdr;
+  logic [Types-1:0][DataCrW-1:0] in_data;
+
+  assign in_hdr[FcPosted]     = fc_limit_i.ph;
+  assign in_hdr[FcNonPosted]  = fc_limit_i.nph;
+  assign in_hdr[FcCpl]        = fc_limit_i.cplh;
+  assign in_data[FcPosted]    = fc_limit_i.pd;
+  assign in_data[FcNonPosted] = fc_limit_i.npd;
+  assign in_data[FcCpl]       = fc_limit_i.cpld;
+
+  // UPDATE CHECK, ONE CYCLE AHEAD
+  // A new limit is checked in the cycle it arrives and applied in the next. The headroom it
+  // leaves (new limit less consumed) is the headroom now plus the step from the present
+  // limit. The check counts one cycle less of consumption than the apply, so it never
+  // passes an update that breaks the outstanding maximum. The step is taken from the limit
+  // as it will stand when the update applies.
+  logic                          strobe_q;
+  logic [Types-1:0]              hdr_zero_q;  // the new limit is zero
+  logic [Types-1:0]              data_zero_q;
+  logic [Types-1:0]              hdr_over_q;  // the new limit is beyond the maximum
+  logic [Types-1:0]              data_over_q;
+  logic [Types-1:0][ HdrCrW-1:0] hdr_new_q;
+  logic [Types-1:0][DataCrW-1:0] data_new_q;
+  logic [Types-1:0][ HdrCrW-1:0] hdr_step_q;
+  logic [Types-1:0][DataCrW-1:0] data_step_q;
+  logic [Types-1:0][ HdrCrW-1:0] hdr_limit_d;
+  logic [Types-1:0][DataCrW-1:0] data_limit_d;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Types; t++) begin
+      hdr_limit_d[t]  = apply[t] ? hdr_new_q[t] : hdr_limit_q[t];
+      data_limit_d[t] = apply[t] ? data_new_q[t] : data_limit_q[t];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,49 +91,37 @@ module hnt_tx_arb_credit
 
   always_ff @(posedge clk) begin
     if (fc_limit_valid_i) begin
-      limit_in_q <= fc_limit_i;
+      for (int unsigned t = 0; t < Types; t++) begin
+        logic [ HdrCrW-1:0] hdr_gap;
+        logic [DataCrW-1:0] data_gap;
+        hdr_gap  = hdr_avail_q[t] + (in_hdr[t] - hdr_limit_q[t]);
+        data_gap = data_avail_q[t] + (in_data[t] - data_limit_q[t]);
+        hdr_over_q[t]  <= (hdr_gap > HdrCrW'(MaxHdrOutstanding));
+        data_over_q[t] <= (data_gap > DataCrW'(MaxDataOutstanding));
+        hdr_zero_q[t]  <= (in_hdr[t] == '0);
+        data_zero_q[t] <= (in_data[t] == '0);
+        hdr_new_q[t]   <= in_hdr[t];
+        data_new_q[t]  <= in_data[t];
+        hdr_step_q[t]  <= in_hdr[t] - hdr_limit_d[t];
+        data_step_q[t] <= in_data[t] - data_limit_d[t];
+      end
     end
   end
 
-  // PER-TYPE VIEW OF THE NEW LIMITS
-  logic [Types-1:0][ HdrCrW-1:0] new_hdr;
-  logic [Types-1:0][DataCrW-1:0] new_data;
-
-  assign new_hdr[FcPosted]     = limit_in_q.ph;
-  assign new_hdr[FcNonPosted]  = limit_in_q.nph;
-  assign new_hdr[FcCpl]        = limit_in_q.cplh;
-  assign new_data[FcPosted]    = limit_in_q.pd;
-  assign new_data[FcNonPosted] = limit_in_q.npd;
-  assign new_data[FcCpl]       = limit_in_q.cpld;
-
-  // CREDIT STATE
-  // The counters hold what is left (limit minus consumed) so the send check is one subtract.
-  logic                          init_seen_q;
-  logic [Types-1:0]              hdr_inf_q;
-  logic [Types-1:0]              data_inf_q;
-  logic [Types-1:0][ HdrCrW-1:0] hdr_limit_q;
-  logic [Types-1:0][DataCrW-1:0] data_limit_q;
-  logic [Types-1:0][ HdrCrW-1:0] hdr_avail_q;
-  logic [Types-1:0][DataCrW-1:0] data_avail_q;
-
-  // UPDATE CHECK
-  // The new limit less the consumed count is the current headroom plus the limit step.
+  // UPDATE
+  logic [Types-1:0]              type_bad;
   logic [Types-1:0][ HdrCrW-1:0] hdr_gap;
   logic [Types-1:0][DataCrW-1:0] data_gap;
-  logic [Types-1:0]              type_bad;
-  logic [Types-1:0]              apply;
   logic [Types-1:0][ HdrCrW-1:0] hdr_base;
   logic [Types-1:0][DataCrW-1:0] data_base;
 
   always_comb begin
     for (int unsigned t = 0; t < Types; t++) begin
-      hdr_gap[t] = hdr_avail_q[t] + (new_hdr[t] - hdr_limit_q[t]);
-      data_gap[t] = data_avail_q[t] + (new_data[t] - data_limit_q[t]);
-      type_bad[t] = (!(init_seen_q ? hdr_inf_q[t] : (new_hdr[t] == '0))
-                     && (hdr_gap[t] > HdrCrW'(MaxHdrOutstanding)))
-                    || (!(init_seen_q ? data_inf_q[t] : (new_data[t] == '0))
-                     && (data_gap[t] > DataCrW'(MaxDataOutstanding)));
+      type_bad[t]  = (!(init_seen_q ? hdr_inf_q[t] : hdr_zero_q[t]) && hdr_over_q[t])
+                     || (!(init_seen_q ? data_inf_q[t] : data_zero_q[t]) && data_over_q[t]);
       apply[t] = strobe_q && !type_bad[t];
+      hdr_gap[t] = hdr_avail_q[t] + hdr_step_q[t];
+      data_gap[t] = data_avail_q[t] + data_step_q[t];
       hdr_base[t] = apply[t] ? hdr_gap[t] : hdr_avail_q[t];
       data_base[t] = apply[t] ? data_gap[t] : data_avail_q[t];
     end
@@ -203,13 +234,11 @@ module hnt_tx_arb_credit
       end
       for (int unsigned t = 0; t < Types; t++) begin
         if (strobe_q && !init_seen_q) begin
-          hdr_inf_q[t]  <= (new_hdr[t] == '0);
-          data_inf_q[t] <= (new_data[t] == '0);
+          hdr_inf_q[t]  <= hdr_zero_q[t];
+          data_inf_q[t] <= data_zero_q[t];
         end
-        if (apply[t]) begin
-          hdr_limit_q[t]  <= new_hdr[t];
-          data_limit_q[t] <= new_data[t];
-        end
+        hdr_limit_q[t]  <= hdr_limit_d[t];
+        data_limit_q[t] <= data_limit_d[t];
         if (consume_is[t]) begin
           hdr_avail_q[t]  <= hdr_chosen[t];
           data_avail_q[t] <= data_chosen[t];

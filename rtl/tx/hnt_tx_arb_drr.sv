@@ -95,19 +95,16 @@ module hnt_tx_arb_drr
   // SECOND CHOICE
   // Behind every possible first class the second is found ahead of the first choice, in
   // round-robin order after that class and the class itself last, and the first choice
-  // only selects it. A second needs deficit left in its class, after the first when both
-  // are of one class, so seconds stay within the quanta.
-  logic [Classes-1:0]              left_after_first;
+  // only selects it. A second needs a class that would be ready for a first choice, so
+  // the deficits and not the sizes gate it, and its size is charged like any other.
   logic [Classes-1:0][Classes-1:0] pair_fair;
   logic [Classes-1:0]              second_found;
   logic [Classes-1:0][     Cw-1:0] second_pick;
 
   always_comb begin
     for (int unsigned f = 0; f < Classes; f++) begin
-      left_after_first[f] = (stay && (Cw'(f) == cur_q)) ? (stay_after[f] > 0)
-                                                        : (topped_after[f] > 0);
       for (int unsigned c = 0; c < Classes; c++) begin
-        pair_fair[f][c] = pair_i[f][c] && ((c == f) ? left_after_first[f] : (topped[c] > 0));
+        pair_fair[f][c] = pair_i[f][c] && (topped[c] > 0);
       end
     end
   end
