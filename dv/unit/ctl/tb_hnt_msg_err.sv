@@ -120,6 +120,7 @@ module tb_hnt_msg_err;
   // until the message is queued.
   logic app_waiting;
   logic offer_now;  // offer a directed message in the next cycle
+  logic rst_first;  // first cycle after rst_n
   int unsigned release_delay;
   int unsigned release_max;
   int directed_delay;  // -1 when not directed
@@ -395,6 +396,9 @@ module tb_hnt_msg_err;
     if (prev_reset && !fn_reset && !msg_tx_ready) begin
       fail("message port not ready in the first cycle after reset");
     end
+    if (rst_first && !(msg_tx_valid && msg_tx_ready)) begin
+      fail("message not taken in the first cycle after rst_n");
+    end
     if (fn_reset && prev_reset && !fn_idle) begin
       fail("not idle in the second cycle of a function reset");
     end
@@ -592,6 +596,7 @@ module tb_hnt_msg_err;
     cycle          = 0;
     directed_delay = -1;
     offer_now      = 1'b0;
+    rst_first      = 1'b0;
     release_max    = 12;
     held_cycles    = 0;
     draining       = 1'b0;
@@ -715,6 +720,11 @@ module tb_hnt_msg_err;
         model_reset();
         @(negedge clk);
         rst_n = 1'b1;
+        // a message offered in the first cycle after rst_n must be taken
+        offer_now = 1'b1;
+        rst_first = 1'b1;
+        step();
+        rst_first = 1'b0;
       end
     end
 
