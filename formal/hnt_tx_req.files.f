@@ -6,5 +6,7 @@ hnt_tx_req_align.sv
 hnt_tx_req_wr.sv
 hnt_tx_req_rd.sv
 hnt_tx_req.sv
+hnt_msg_err.sv
 hnt_tx_stream_props.sv
 hnt_tx_req_fv.sv
+hnt_tx_req_order_fv.sv

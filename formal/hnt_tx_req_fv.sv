@@ -18,7 +18,9 @@ module hnt_tx_req_fv
     input logic            tag_req_ready_i,
     input tag_t            tag_gnt_i,
     input logic            p_ready_i,
-    input logic            np_ready_i
+    input logic            np_ready_i,
+    input logic            msg_offer_i,
+    input logic            msg_take_i
 );
 
   localparam int unsigned PendDepth = 4;  // write requests whose data is still due
@@ -45,6 +47,27 @@ module hnt_tx_req_fv
   logic             fn_idle;
 
   assign dma_wr_data_i = '0;
+
+  // MESSAGE PORT
+  // A message is accepted when offered with none waiting, waits from the next cycle and is
+  // queued in any cycle of its release.
+  logic msg_accept;
+  logic msg_wait_q;
+  logic msg_release;
+
+  assign msg_accept = msg_offer_i && !msg_wait_q && !fn_reset_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_wait_q <= 1'b0;
+    end else if (fn_reset_i) begin
+      msg_wait_q <= 1'b0;
+    end else if (msg_accept) begin
+      msg_wait_q <= 1'b1;
+    end else if (msg_release && msg_take_i) begin
+      msg_wait_q <= 1'b0;
+    end
+  end
 
   hnt_tx_req u_dut (
       .clk                (clk),
@@ -77,6 +100,9 @@ module hnt_tx_req_fv
       .np_ready_i         (np_ready_i),
       .np_beat_o          (np_beat),
       .np_meta_o          (np_meta),
+      .msg_accept_i       (msg_accept),
+      .msg_wait_i         (msg_wait_q),
+      .msg_release_o      (msg_release),
       .fn_idle_o          (fn_idle)
   );
 
