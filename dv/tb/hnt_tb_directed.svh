@@ -325,17 +325,18 @@
     host_complete_one(0);
     dup = rx_q[rx_q.size()-1].dws;
 
-    // Reads up to 8,176 DWs in all: 1 + 448 + 56 + 6 lines of 16 DWs
+    // Reads up to the log limit: 1 + 448 + 63 = 512 lines, which also carry 16 + 7,168 + 992 =
+    // 8,176 DWs. The last read starts 32 bytes into a line so that both counts are full.
     for (int k = 0; k < 7; k++)
       dma_read(RdRegionHigh + 64'h21_0000 + 64'h1000 * k, 4096, 1 + k % 3, 0, 0);
-    dma_read(RdRegionHigh + 64'h28_0000, 3968, 3, 0, 0);
+    dma_read(RdRegionHigh + 64'h28_0020, 3968, 3, 0, 0);
     host_cpl_pause = 0;
     start = cycle;
     while (rm.n_rd_tlps < 65 && cycle - start < 5000) @(posedge clk);
     while ((host_reads.size() != 0 || rx_q.size() != 0 || rx_cur != null) && cycle - start < 20_000)
       @(posedge clk);
     repeat (200) @(posedge clk);
-    $display("%0d of 65 read TLPs sent with the log reserved to 8,176 DWs", rm.n_rd_tlps);
+    $display("%0d of 65 read TLPs sent with the log reserved to its limit", rm.n_rd_tlps);
     if (rm.n_rd_tlps != 65) tb_fail("the completion log was not reserved to its limit");
 
     // Duplicate of the small read's completion into the full log
