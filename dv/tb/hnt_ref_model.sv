@@ -124,6 +124,8 @@ package hnt_ref_pkg;
     function new();
       lock_stream = -1;
       order_check = 1;
+      msg_order_strict = 1;
+      bme_low_strict = 1;
     endfunction
 
     bit          loose;  // reset window: traffic from before the reset is tolerated
@@ -557,10 +559,11 @@ package hnt_ref_pkg;
       for (longint unsigned a = start & ~64'd63; a < stop; a += 64) d.failed_chunk[a] = 1;
     endfunction
 
-    // Errors expected but not yet seen when a reset starts may never be raised
-    function automatic void settle_errors();
+    // Errors of the given types expected but not yet seen when a reset starts may never be
+    // raised, because the reset drops their TLPs
+    function automatic void settle_errors(bit [NumErrTypes-1:0] types);
       for (int e = 0; e < NumErrTypes; e++)
-        if (err_expected[e] > err_seen[e] + err_slack[e])
+        if (types[e] && err_expected[e] > err_seen[e] + err_slack[e])
           err_slack[e] = err_expected[e] - err_seen[e];
     endfunction
 

@@ -2724,7 +2724,7 @@ module hnt_tb;
 
     // Transfers of the acknowledge cycle belong to the old function state
     repeat (2) @(posedge clk);
-    rm.settle_errors();
+    rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
     drop_function_state();
     check_fn_reset_state("FLR", $urandom_range(300, 50));
     first_cycle_offer();
@@ -2746,7 +2746,7 @@ module hnt_tb;
     fn_in_reset = 1;
     link_down();
     repeat (2) @(posedge clk);
-    rm.settle_errors();
+    rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
     drop_function_state();
     check_fn_reset_state("link down", $urandom_range(100, 20));
     if (with_rst) begin
@@ -2776,9 +2776,6 @@ module hnt_tb;
     int unsigned gap_hi;
     int unsigned count[11];
     int worst;
-
-    rm.msg_order_strict = 1;
-    rm.bme_low_strict = 1;
 
     // Knobs, every one drawn from the seed
     rx_idle_pct = chance(20) ? 0 : $urandom_range(20, 1);
@@ -2873,6 +2870,11 @@ module hnt_tb;
             bogus_kind = finite[$urandom_range(finite.size() - 1, 0)];
             rm.err_expected[ErrFcProtocol]++;
             while (bogus_kind >= 0) @(posedge clk);
+            repeat (20) @(posedge clk);
+            if (rm.err_seen[ErrFcProtocol] != rm.err_expected[ErrFcProtocol])
+              tb_fail($sformatf("%0d Flow Control Protocol Errors after %0d limit-breaking updates",
+                                rm.err_seen[ErrFcProtocol], rm.err_expected[ErrFcProtocol]));
+            rm.n_misc++;
           end
         end
         "cpl_fail": host_fail_mode = chance(50) ? 1 : 2;
