@@ -67,7 +67,9 @@ if [ "${1:-}" = --add ]; then
   unit=$2
   kind=$3
   [ -f "$table" ] || { echo "no table to add to" >&2; exit 1; }
-  last=$(tail -n +2 "$table" | cut -f1 | sed 's/^m//' | sort -n | tail -n 1)
+  # Ids of rows that left the table stay retired, so an id is never reused.
+  last=$({ tail -n +2 "$table" | cut -f1; cut -d ' ' -f1 "$here/retired.txt" 2>/dev/null; } |
+    sed 's/^m//' | sort -n | tail -n 1)
   id=$(printf 'm%02d' $((10#$last + 1)))
   while IFS= read -r line; do
     key=$(cut -f2,5 <<<"$line")
