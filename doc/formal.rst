@@ -41,11 +41,12 @@ unbounded result by induction or PDR. A depth is that of a bounded proof.
 "Simulated" means the assertion runs only in the simulator, in every test
 whose testbench holds the unit.
 
-Rows marked (not run here) are copied from the proof files and the results
-table below as they stand on main at commit ``1086994``. Their owners were
-extending them while this table was written (two transmit starts per beat in
-the arbiter proof, the order of a message against write TLPs not yet queued in
-the request proof), so those rows describe the files of that commit only.
+Rows marked (not rerun) give the assertions as the files stand at commit
+``4001aaf`` and the result of the last full run of ``make formal`` in the
+results table below, which was not repeated for this table. That run predates
+the arbiter with two transmit starts per beat now in the RTL, and the order
+proof of a message against write TLPs not yet queued, which the owners of the
+arbiter and request unit proofs were adding while this table was written.
 
 .. list-table::
    :header-rows: 1
@@ -61,7 +62,7 @@ the request proof), so those rows describe the files of that commit only.
      - Harness around ``hnt_tx_arb`` with the free DRR stand-in
      - BMC to depth 9 in stages 1 and 2. Stage 3 stops at step 8 on
        ``credit`` (known issue below), so its order check reaches depth 8
-       only. (not run here)
+       only. (not rerun)
    * -
      - ``order_per_class`` (``rtl/tx/hnt_tx_arb.sv``)
      - The unit's own assertion block
@@ -81,7 +82,7 @@ the request proof), so those rows describe the files of that commit only.
    * - Packet-passing rules, transmit
      - ``order`` (``formal/hnt_tx_arb_fv.sv``)
      - Harness around ``hnt_tx_arb``
-     - As the order row above (not run here)
+     - As the order row above (not rerun)
    * -
      - ``passing_rules`` (``rtl/tx/hnt_tx_arb.sv``)
      - The unit's own assertion block
@@ -123,14 +124,14 @@ the request proof), so those rows describe the files of that commit only.
      - ``formal/hnt_tx_req_bind.sv`` and ``formal/hnt_tx_arb_bind.sv`` in
        simulation, ``hnt_tx_req_fv`` as assertions, ``hnt_tx_arb_fv`` as
        assumptions
-     - BMC to depth 17 on ``hnt_tx_req`` (not run here)
+     - BMC to depth 17 on ``hnt_tx_req`` (not rerun)
    * - Exclusive tag ownership
      - ``grant_unowned``, ``grant_in_range``, ``grant_not_retired``,
        ``live_is_owned`` (``formal/hnt_tag_table_fv.sv``,
        ``formal/hnt_tag_table_props.sv``)
      - Harness around ``hnt_tag_table``, and ``formal/hnt_tag_table_bind.sv``
        in simulation
-     - Proved by induction at depth 4 (not run here)
+     - Proved by induction at depth 4 (not rerun)
 
 Proof techniques
 ----------------
@@ -416,7 +417,7 @@ known issue below.
      - ``prove``
      - smtbmc yices, k-induction
      - Proved, induction closes with depth 3 (two steps)
-     - 123
+     - 170
    * - ``hnt_tag_table``
      - ``prove``
      - smtbmc bitwuzla, k-induction
@@ -451,9 +452,10 @@ constraints leave the checked behaviour reachable:
      - 7
 
 The append writer's rows were run again for this table, with
-``sby -f -j 2 formal/hnt_append.sby`` on main at commit ``1086994`` with the
-invariants above, on a machine whose load stood near 50 (25 s of processor
-time for the proof). The other rows are those of the earlier full run of the
+``sby -f -j 1 formal/hnt_append.sby`` at commit ``4001aaf`` with the
+invariants above, on a machine whose load stood near 50 (26 s of processor
+time for the proof, and both cover statements reached at steps 3 and 4 as
+before). The other rows are those of the earlier full run of the
 target and were not run again. Before the invariants were added, the payload
 check was a BMC to depth 5 and abc pdr had not closed it within several
 minutes. As a check that the proof can fail, the induction was run once on a
