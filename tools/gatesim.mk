@@ -3,7 +3,10 @@
 
 GATE_DIR ?= $(BUILD)/gate
 GATE_NETLIST ?= $(SYNTH_DIR)/hnt_top.v
-GATE_JOBS ?= 1
+GATE_JOBS ?= 2
+# The whole netlist runs some 2,000 times slower than the RTL, so each test
+# gets an hour of wall time before it counts as failed.
+GATE_TIMEOUT ?= 3600
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_MACRO_MODELS = $(addprefix $(CURDIR)/rtl/macros/,$(filter %.sv,$(shell cat rtl/macros/hnt_macros.f)))
@@ -34,5 +37,5 @@ gatesim:
 	} > $(GATE_DIR)/gate_reset.f
 	sed -e 's#GATE_TB_F#$(GATE_ABS_DIR)/gate_tb.f#' -e 's#GATE_RESET_F#$(GATE_ABS_DIR)/gate_reset.f#' \
 		syn/gate/tests.txt > $(GATE_DIR)/tests.txt
-	SIM_RUN=$(CURDIR)/tools/gate_run.sh JOBS=$(GATE_JOBS) \
+	SIM_RUN=$(CURDIR)/tools/gate_run.sh JOBS=$(GATE_JOBS) TEST_TIMEOUT=$(GATE_TIMEOUT) \
 		dv/run_tests.sh $(GATE_DIR)/run dv/known_failures.txt $(GATE_DIR)/tests.txt
