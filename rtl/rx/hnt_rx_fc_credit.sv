@@ -68,8 +68,10 @@ module hnt_rx_fc_credit
   // reset empties every buffer, so all credits are free again and allocated
   // is set to received plus the buffer sizes. This also returns the credits
   // of TLPs dropped while the reset lasts. The received count is kept with
-  // the buffer sizes already added, which keeps one adder off the path from
-  // the segment to the allocated count.
+  // the buffer sizes already added, and it takes the credits of each cycle
+  // from a register one cycle later, so no adder sits between the admission
+  // and a counter. The exact sum is formed from those two registers where it
+  // is needed.
   localparam int unsigned Picks = 2 ** Lanes;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,7 +101,10 @@ module hnt_rx_fc_credit
   hnt_fc_cnt_t             free_base;
   hnt_fc_cnt_t [Picks-1:0] taken_pick;
   hnt_fc_cnt_t [Picks-1:0] free_pick;
-  hnt_fc_cnt_t [Picks-1:0] refill_pick;
+  hnt_fc_cnt_t             take_q;  // credits received in the last cycle
+  hnt_fc_cnt_t             refill_now;  // received plus the buffer sizes
+  hnt_fc_cnt_t             alloc_out;
+  logic                    refill_sel_q;  // function reset in the last cycle
 
   always_comb begin
     returned  = add_cr(release_q, pop_q);
@@ -111,13 +116,16 @@ module hnt_rx_fc_credit
           taken_pick[pick] = add_cr(taken_pick[pick], lane_cr_i[lane]);
         end
       end
-      free_pick[pick]   = sub_cr(free_base, taken_pick[pick]);
-      refill_pick[pick] = add_cr(refill_q, taken_pick[pick]);
+      free_pick[pick] = sub_cr(free_base, taken_pick[pick]);
     end
-    refill_d = refill_pick[lane_take_i];
+    refill_now = add_cr(refill_q, take_q);
+    refill_d   = refill_now;
     if (fn_reset_i) begin
-      alloc_d = refill_pick[lane_take_i];
+      alloc_d = refill_now;
       free_d  = Advertised;
+    end else if (refill_sel_q) begin
+      alloc_d = refill_now;
+      free_d  = free_pick[lane_take_i];
     end else begin
       alloc_d = add_cr(alloc_q, returned);
       free_d  = free_pick[lane_take_i];
@@ -126,28 +134,38 @@ module hnt_rx_fc_credit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_q  <= Advertised;
-      refill_q <= Advertised;
-      free_q   <= Advertised;
-      taken_q  <= Advertised;
+      alloc_q      <= Advertised;
+      refill_q     <= Advertised;
+      take_q       <= '0;
+      refill_sel_q <= 1'b1;
+      free_q       <= Advertised;
+      taken_q      <= Advertised;
     end else if (link_reset_i) begin
-      alloc_q  <= Advertised;
-      refill_q <= Advertised;
-      free_q   <= Advertised;
-      taken_q  <= Advertised;
+      alloc_q      <= Advertised;
+      refill_q     <= Advertised;
+      take_q       <= '0;
+      refill_sel_q <= 1'b1;
+      free_q       <= Advertised;
+      taken_q      <= Advertised;
     end else begin
-      alloc_q  <= alloc_d;
-      refill_q <= refill_d;
-      free_q   <= free_d;
+      alloc_q      <= alloc_d;
+      refill_q     <= refill_d;
+      take_q       <= taken_pick[lane_take_i];
+      refill_sel_q <= fn_reset_i;
+      free_q       <= free_d;
       if (fc_update_ack_i) begin
-        taken_q <= alloc_q;
+        taken_q <= alloc_out;
       end
     end
   end
 
+  // From the second cycle of a function reset to the first one after it, the
+  // allocated count is received plus the buffer sizes, formed from the
+  // registers above, and the counter itself catches up in that last cycle.
+  assign alloc_out       = refill_sel_q ? refill_now : alloc_q;
   assign free_o          = free_q;
-  assign fc_alloc_o      = alloc_q;
-  assign fc_update_req_o = (alloc_q != taken_q);
+  assign fc_alloc_o      = alloc_out;
+  assign fc_update_req_o = (alloc_out != taken_q);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -163,12 +181,12 @@ module hnt_rx_fc_credit
   hnt_fc_cnt_t received;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign received = sub_cr(refill_q, Advertised);
+  assign received = sub_cr(refill_now, Advertised);
 
   free_is_difference :
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_q.ph == alloc_q.ph - received.ph && free_q.pd == alloc_q.pd - received.pd
-    && free_q.nph == alloc_q.nph - received.nph && free_q.npd == alloc_q.npd - received.npd);
+    free_q.ph == alloc_out.ph - received.ph && free_q.pd == alloc_out.pd - received.pd
+    && free_q.nph == alloc_out.nph - received.nph && free_q.npd == alloc_out.npd - received.npd);
   // Free credits above the buffer size would mean more returned than received
   returns_within_received :
   assert property (@(posedge clk) disable iff (!rst_n)
