@@ -28,13 +28,14 @@ module hnt_completer_ctx
     output logic               live_o
 );
 
-  ctx_t               mem_q       [NumCtx];
+  ctx_t               mem_q                                                              [NumCtx];
   logic [ NumCtx-1:0] cancelled_q;
   logic [ NumCtx-1:0] live_q;
   logic [CtxPtrW-1:0] wr_ptr_q;
   logic [CtxPtrW-1:0] rsp_ptr_q;
   logic [CtxPtrW-1:0] head_ptr_q;
   logic [CtxCntW-1:0] count_q;
+  logic [CtxCntW-1:0] responded_q;  // contexts between the head and the response pointer
   logic [CtxIdxW-1:0] wr_idx;
   logic [CtxIdxW-1:0] rsp_idx;
   logic [CtxIdxW-1:0] head_idx;
@@ -78,6 +79,7 @@ module hnt_completer_ctx
       rsp_ptr_q  <= '0;
       head_ptr_q <= '0;
       count_q    <= '0;
+      responded_q <= '0;
     end else begin
       if (push_i) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
@@ -89,6 +91,7 @@ module hnt_completer_ctx
         head_ptr_q <= head_ptr_q + 1'b1;
       end
       count_q <= count_q + CtxCntW'(push_i) - CtxCntW'(head_pop_i);
+      responded_q <= responded_q + CtxCntW'(rsp_advance_i) - CtxCntW'(head_pop_i);
     end
   end
 
@@ -132,7 +135,9 @@ module hnt_completer_ctx
   assign rsp_valid_o      = rsp_ptr_q != wr_ptr_q;
   assign head_valid_o     = count_q != '0;
   assign next_valid_o     = count_q > CtxCntW'(1);
-  assign head_responded_o = rsp_ptr_q != head_ptr_q;
+  // The responded flag comes from its own count, because the response
+  // pointer fans out widely and the flag gates the completion valid.
+  assign head_responded_o = responded_q != '0;
   assign live_o           = |live_q;
 
   // ASSERTIONS
@@ -143,6 +148,9 @@ module hnt_completer_ctx
   assign rsp_ahead = rsp_ptr_q - head_ptr_q;
   assign wr_ahead  = wr_ptr_q - rsp_ptr_q;
 
+  responded_matches_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    CtxPtrW'(responded_q) == rsp_ptr_q - head_ptr_q);
   count_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= CtxCntW'(NumCtx));
   count_matches_pointers :
