@@ -107,7 +107,16 @@ DLL transmit
 The block sends each TLP as consecutive beats with no idle beat inside a TLP
 (``tx_valid`` stays high from the start beat to the end beat). Starts are at
 DW 0 or DW 8, and a TLP that ends in lane 0 may be followed by a start in lane
-1 of the same beat. The block never sends a TD bit or digest.
+1 of the same beat. A beat can therefore carry two starts (``tx_sop`` equal
+to 2'b11): a TLP of at most 8 DWs that starts and ends in lane 0, and the next
+TLP in lane 1, of the same class or another (two reads, two short completions,
+a message and a read, a read and a completion). The TLP in lane 1 is the later
+of the two in the order rules below. The block never sends a TD bit or digest.
+
+A beat held by ``tx_wait`` is held whole, with both of its starts, and
+transfers once. The credits of the TLPs of one beat are counted in lane order,
+so the TLP in lane 1 is sent only if its credits are left after the TLP in
+lane 0.
 
 Credit path
 ~~~~~~~~~~~
@@ -401,6 +410,17 @@ request. A write TLP that still lacks data may follow the read. Reads are never
 ordered behind a write that has not completed its TLPs. Everything else between
 the two ports is free.
 
+Messages from ``msg_tx`` meet write data by the same cut. When a message is
+accepted, every write TLP whose last byte has already been accepted on the
+data port (in this cycle included) is queued before the message, and every
+other write TLP is queued after it. This holds for write TLPs still inside the
+block when the message is accepted. On the link the posted order rules below
+apply, so a later write TLP with Relaxed Ordering set may still pass the
+message. The message waits for the write TLPs ahead of it, so ``msg_tx_ready``
+stays low meanwhile, and a write TLP queued after it waits for the message.
+ERR_COR, ERR_NONFATAL and ERR_FATAL messages, which the block forms itself,
+have no order against DMA writes or application messages.
+
 Transmit order
 ~~~~~~~~~~~~~~
 
@@ -450,17 +470,22 @@ The host's completions are checked against the outstanding read before any of
 their data is used: Requester ID (the one the read TLP carried), Tag, TC, attributes, Lower Address equal to
 the next expected address, Byte Count equal to the bytes still expected and
 Length within them. A completion other than the last of its read TLP must end
-on a 64-byte boundary of the host address (the RCB is 64 or 128). Completions of
-one tag arrive in address order, completions of different tags in any order.
+on a 64-byte boundary of the host address (the RCB is 64 or 128). A completion
+that breaks this split rule fails the checks, so it is dropped as an
+Unexpected Completion and its read fails. Completions of one tag arrive in
+address order, completions of different tags in any order.
 
 Read data of a completion is delivered only after every posted request that
 arrived before it has been handed to the target, unless the completion has
 Relaxed Ordering set. The DMA read-data ready must never depend on the progress
 of another stream.
 
-The 32 KB completion log limits outstanding reads: reservations total at most
-8,176 DWs. A read whose space is not free waits, and the block stops
-accepting read TLP splits until it is.
+The 32 KB completion log holds 512 lines of 64 bytes and limits outstanding
+reads. A read TLP reserves one line for each 64-byte aligned chunk of host
+address that it touches (16 bytes at 0x3C take two lines), and reservations
+total at most 512 lines. A read whose lines are not free waits, and the block
+stops accepting read TLP splits until they are. The reservation of a read is
+released when its last beat is accepted on the read-data port.
 
 Errors
 ------
@@ -696,10 +721,8 @@ Received messages are handled as follows. Supported messages go to
 
 The block sends ERR_COR, ERR_NONFATAL and ERR_FATAL as the reporting enables
 direct (PCIe specification, section 6.2), and the application's messages from
-``msg_tx``. Both are posted and keep posted order with DMA writes: a message
-accepted on ``msg_tx`` leaves after every write TLP whose last byte was
-accepted before it, and before every write TLP whose first data beat is
-accepted after it.
+``msg_tx``. Both are posted. The order of application messages against DMA
+writes is given under Transmit requests.
 
 An Unsupported Request, an Unexpected Completion and a Completer Abort whose
 severity is non-fatal are handled as Advisory Non-Fatal when the block answers
