@@ -108,4 +108,14 @@ module hnt_tx_arb_drr_fv
     end
   end
 
+  // The signs kept in flops for the choice match the deficits.
+  for (genvar c = 0; c < Classes; c++) begin : g_sign
+    always_comb begin
+      if (started_q && rst_n) begin
+        positive_kept : assert (u_dut.positive_q[c] == ($signed(u_dut.deficit_q[c]) > 0));
+        room_kept : assert (u_dut.room_q[c] == ($signed(u_dut.deficit_q[c] + Quantum[c]) > 0));
+      end
+    end
+  end
+
 endmodule

@@ -46,6 +46,10 @@ module hnt_tx_arb_drr
   deficit_t [Classes-1:0] topped_after_two;
   logic     [Classes-1:0] positive;
   logic     [Classes-1:0] ready;
+  logic     [Classes-1:0] positive_q;  // deficit above zero
+  logic     [Classes-1:0] room_q;  // deficit above zero with one quantum added
+  logic     [Classes-1:0] positive_d;
+  logic     [Classes-1:0] room_d;
   logic                   stay;
   logic                   found;
   logic     [     Cw-1:0] next;
@@ -63,8 +67,38 @@ module hnt_tx_arb_drr
       topped_after[c]     = deficit_q[c] + (Quantum[c] - deficit_t'(size_i[c]));
       stay_after_two[c]   = deficit_q[c] - both;
       topped_after_two[c] = deficit_q[c] + (Quantum[c] - both);
-      positive[c]         = (deficit_q[c] > 0);
-      ready[c]            = cand_i[c] && (topped[c] > 0);
+      positive[c]         = positive_q[c];
+      ready[c]            = cand_i[c] && room_q[c];
+    end
+  end
+
+  // The signs that the next choice reads are kept in flops beside the deficits. They are
+  // formed for every value a choice can write and selected with it.
+  function automatic logic above(deficit_t value);
+    return (value > 0);
+  endfunction
+
+  logic [Classes-1:0] topped_room;
+  logic [Classes-1:0] stay_after_positive;
+  logic [Classes-1:0] stay_after_room;
+  logic [Classes-1:0] topped_after_positive;
+  logic [Classes-1:0] topped_after_room;
+  logic [Classes-1:0] stay_two_positive;
+  logic [Classes-1:0] stay_two_room;
+  logic [Classes-1:0] topped_two_positive;
+  logic [Classes-1:0] topped_two_room;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Classes; c++) begin
+      topped_room[c]           = above(topped[c] + Quantum[c]);
+      stay_after_positive[c]   = above(stay_after[c]);
+      stay_after_room[c]       = above(stay_after[c] + Quantum[c]);
+      topped_after_positive[c] = above(topped_after[c]);
+      topped_after_room[c]     = above(topped_after[c] + Quantum[c]);
+      stay_two_positive[c]     = above(stay_after_two[c]);
+      stay_two_room[c]         = above(stay_after_two[c] + Quantum[c]);
+      topped_two_positive[c]   = above(topped_after_two[c]);
+      topped_two_room[c]       = above(topped_after_two[c] + Quantum[c]);
     end
   end
 
@@ -104,7 +138,7 @@ module hnt_tx_arb_drr
   always_comb begin
     for (int unsigned f = 0; f < Classes; f++) begin
       for (int unsigned c = 0; c < Classes; c++) begin
-        pair_fair[f][c] = pair_i[f][c] && (topped[c] > 0);
+        pair_fair[f][c] = pair_i[f][c] && room_q[c];
       end
     end
   end
@@ -140,33 +174,64 @@ module hnt_tx_arb_drr
   end
 
   always_comb begin
-    deficit_d = deficit_q;
+    deficit_d  = deficit_q;
+    positive_d = positive_q;
+    room_d     = room_q;
     for (int unsigned c = 0; c < Classes; c++) begin
       if (enable_i && stay) begin
-        if (Cw'(c) == cur_q) begin
-          deficit_d[c] = second_same[c] ? stay_after_two[c] : stay_after[c];
-        end
-        if (second_here[c]) begin
-          deficit_d[c] = stay_after[c];
+        if ((Cw'(c) == cur_q) && second_same[c]) begin
+          deficit_d[c]  = stay_after_two[c];
+          positive_d[c] = stay_two_positive[c];
+          room_d[c]     = stay_two_room[c];
+        end else if ((Cw'(c) == cur_q) || second_here[c]) begin
+          deficit_d[c]  = stay_after[c];
+          positive_d[c] = stay_after_positive[c];
+          room_d[c]     = stay_after_room[c];
         end
       end else if (enable_i && found) begin
         if (passed[c]) begin
           // Visited but still short: keep the quantum, or forget a credit of an idle class.
-          deficit_d[c] = cand_i[c] ? topped[c] : (positive[c] ? '0 : deficit_q[c]);
+          if (cand_i[c]) begin
+            deficit_d[c]  = topped[c];
+            positive_d[c] = room_q[c];
+            room_d[c]     = topped_room[c];
+          end else if (positive_q[c]) begin
+            deficit_d[c]  = '0;
+            positive_d[c] = 1'b0;
+            room_d[c]     = 1'b1;
+          end
         end
-        if ((Cw'(c) == cur_q) && (next != cur_q)) begin
-          deficit_d[c] = (!cand_i[c] && positive[c]) ? '0 : deficit_q[c];
+        if ((Cw'(c) == cur_q) && (next != cur_q) && !cand_i[c] && positive_q[c]) begin
+          deficit_d[c]  = '0;
+          positive_d[c] = 1'b0;
+          room_d[c]     = 1'b1;
         end
         if (second_here[c]) begin
-          deficit_d[c] = passed[c] ? topped_after[c] : stay_after[c];
+          if (passed[c]) begin
+            deficit_d[c]  = topped_after[c];
+            positive_d[c] = topped_after_positive[c];
+            room_d[c]     = topped_after_room[c];
+          end else begin
+            deficit_d[c]  = stay_after[c];
+            positive_d[c] = stay_after_positive[c];
+            room_d[c]     = stay_after_room[c];
+          end
         end
-        if (Cw'(c) == next) begin
-          deficit_d[c] = second_same[c] ? topped_after_two[c] : topped_after[c];
+        if ((Cw'(c) == next) && second_same[c]) begin
+          deficit_d[c]  = topped_after_two[c];
+          positive_d[c] = topped_two_positive[c];
+          room_d[c]     = topped_two_room[c];
+        end else if (Cw'(c) == next) begin
+          deficit_d[c]  = topped_after[c];
+          positive_d[c] = topped_after_positive[c];
+          room_d[c]     = topped_after_room[c];
         end
       end else if (enable_i && (cand_i != '0)) begin
         // Every candidate is still short after its quantum: one round passes without a choice.
         if (cand_i[c]) begin
-          deficit_d[c] = topped[c];
+          deficit_d[c]  = topped[c];
+          positive_d[c] = room_q[c];
+          room_d[c]     = topped_room[c];
         end
       end
     end
@@ -174,13 +239,19 @@ module hnt_tx_arb_drr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_q     <= '0;
-      deficit_q <= '0;
+      cur_q      <= '0;
+      deficit_q  <= '0;
+      positive_q <= '0;
+      room_q     <= '1;
     end else if (clear_i) begin
-      cur_q     <= '0;
-      deficit_q <= '0;
+      cur_q      <= '0;
+      deficit_q  <= '0;
+      positive_q <= '0;
+      room_q     <= '1;
     end else begin
-      deficit_q <= deficit_d;
+      deficit_q  <= deficit_d;
+      positive_q <= positive_d;
+      room_q     <= room_d;
       if (grant_o) begin
         cur_q <= grant_class_o;
       end
@@ -189,9 +260,22 @@ module hnt_tx_arb_drr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [Classes-1:0] positive_now;
+  logic [Classes-1:0] room_now;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Classes; c++) begin
+      positive_now[c] = (deficit_q[c] > 0);
+      room_now[c]     = (deficit_q[c] + Quantum[c] > 0);
+    end
+  end
+
   grant_candidate :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     grant_o |-> cand_i[grant_class_o]);
+  signs_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (positive_q == positive_now) && (room_q == room_now));
   second_candidate :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     second_o |-> grant_o && pair_i[grant_class_o][second_class_o]);

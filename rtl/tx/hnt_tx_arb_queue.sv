@@ -164,7 +164,6 @@ module hnt_tx_arb_queue
   // HEAD FLAGS
   // Every outcome of a pop is formed from early signals, and the pop only selects one.
   eptr_t count_keep;
-  eptr_t count_left;
   logic  partial_d;
   logic  any_d;
   logic  whole_d;
@@ -178,10 +177,19 @@ module hnt_tx_arb_queue
       count_keep = count + eptr_t'(push_entry);
       partial_d  = (push_entry && !in_beat_i.eop) || (partial_q && !end_entry);
     end
-    count_left     = count_keep - eptr_t'(pop_i) - eptr_t'(pop_two_i);
-    any_d          = (count_left != '0);
-    whole_d        = (count_left > eptr_t'(partial_d));
-    second_whole_d = (count_left > (eptr_t'(partial_d) + eptr_t'(1)));
+    // Entries left after a pop of none, one or two, compared ahead of the pop
+    any_d          = (count_keep != '0);
+    whole_d        = (count_keep > eptr_t'(partial_d));
+    second_whole_d = (count_keep > (eptr_t'(partial_d) + eptr_t'(1)));
+    if (pop_i && pop_two_i) begin
+      any_d          = (count_keep > eptr_t'(2));
+      whole_d        = (count_keep > (eptr_t'(partial_d) + eptr_t'(2)));
+      second_whole_d = (count_keep > (eptr_t'(partial_d) + eptr_t'(3)));
+    end else if (pop_i) begin
+      any_d          = (count_keep > eptr_t'(1));
+      whole_d        = (count_keep > (eptr_t'(partial_d) + eptr_t'(1)));
+      second_whole_d = (count_keep > (eptr_t'(partial_d) + eptr_t'(2)));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,8 +339,10 @@ module hnt_tx_arb_queue
   // With two read ports the RAM is kept twice, so two beats of one class can be read in a
   // cycle, and two TLPs of one class can start in every beat.
   // Each copy has its own write pointer register, so the pointer that sets the ready of the
-  // queue drives no RAM.
-  logic [ReadPorts-1:0]             port_read;
+  // queue drives no RAM. The copies are read in every cycle, because the stream takes their
+  // data only in the cycle after it counted a read, and the count comes too late for the
+  // read enable.
+
   logic [ReadPorts-1:0][StoreW-1:0] port_rdata;
   logic [ReadPorts-1:0][    Aw-1:0] port_waddr_q;
 
@@ -361,7 +371,7 @@ module hnt_tx_arb_queue
         .we_i   (push_beat),
         .waddr_i(port_waddr_q[port]),
         .wdata_i(in_beat_i.data[StoreW-1:0]),
-        .re_i   (port_read[port]),
+        .re_i   (!clear_i),
         .raddr_i(rd_q[Aw-1:0] + Aw'(port)),
         .rdata_o(port_rdata[port])
     );
@@ -428,11 +438,6 @@ module hnt_tx_arb_queue
 
   assign reads = reads_by[beat_take_i];
 
-  always_comb begin
-    for (int unsigned port = 0; port < ReadPorts; port++) begin
-      port_read[port] = (reads > 2'(port));
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
