@@ -7,8 +7,10 @@ cover
 [options]
 ~cover: mode bmc
 cover: mode cover
-~cover: depth 9
-cover: depth 10
+stage1: depth 9
+stage2: depth 8
+stage3: depth 8
+cover: depth 9
 timeout 780
 
 [engines]

@@ -7,12 +7,13 @@ module hnt_tx_arb_fv
     parameter  int unsigned MaxDw  = 24,  // longest posted write or completion in the proof
     localparam int unsigned IdxW   = 4,   // TLPs counted per class
     localparam int unsigned BitW   = $clog2(hnt_tx_arb_pkg::LaneW),
-    localparam int unsigned WatchW = 2 * (hnt_tx_arb_pkg::ClassW + IdxW + BitW)
+    localparam int unsigned WatchW = 2 * (hnt_tx_arb_pkg::ClassW + IdxW)
 ) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       fn_reset_i,
     input logic                       link_reset_i,
+    input logic                       cpl_abort_i,
     input logic         [Classes-1:0] valid_i,
     input hnt_tx_beat_t [Classes-1:0] beat_i,
     input hnt_tx_meta_t [Classes-1:0] meta_i,
@@ -43,6 +44,7 @@ module hnt_tx_arb_fv
       .rst_n           (rst_n),
       .fn_reset_i      (fn_reset_i),
       .link_reset_i    (link_reset_i),
+      .cpl_abort_i     (cpl_abort_i),
       .p_valid_i       (valid_i[ClassP]),
       .p_ready_o       (ready[ClassP]),
       .p_beat_i        (beat_i[ClassP]),
@@ -97,8 +99,13 @@ module hnt_tx_arb_fv
     end else begin
       assume (rst_n);
     end
+    // The completer aborts a completion only while it writes none.
+    if (cpl_abort_i) begin
+      assume (!valid_i[ClassCpl]);
+    end
     if (Stage < 3) begin
       assume (!fn_reset_i);
+      assume (!cpl_abort_i);
       assume (!(link_up_q && link_reset_i));
     end
     if (Stage < 2) begin
@@ -147,7 +154,7 @@ module hnt_tx_arb_fv
   ) u_cpl_props (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear_i(clear),
+      .clear_i(cpl_abort_i || link_reset_i),
       .valid_i(valid_i[ClassCpl]),
       .ready_i(ready[ClassCpl]),
       .beat_i (beat_i[ClassCpl]),
@@ -192,7 +199,13 @@ module hnt_tx_arb_fv
   logic      [BitW-1:0]                           x_bit;
   logic      [BitW-1:0]                           y_bit;
 
-  assign {x_cls, y_cls, x_idx, y_idx, x_bit, y_bit} = watch_i;
+  // The marks sit in the first two bits of DW 1 of a TLP's first lane. The arbiter moves
+  // data only by whole lanes and beats and treats every bit of a lane alike, so one bit
+  // stands for any other, and with fixed positions the data bits that no property reads
+  // drop out of the model.
+  assign {x_cls, y_cls, x_idx, y_idx} = watch_i;
+  assign x_bit = BitW'(DwW);
+  assign y_bit = BitW'(DwW + 1);
 
   logic [Classes-1:0][IdxW-1:0] in_count_q;
   logic [Classes-1:0]           in_start;
@@ -320,14 +333,14 @@ module hnt_tx_arb_fv
       if (y_out) begin
         y_left_q <= 1'b1;
       end
-      if ((fn_reset_i || link_reset_i) && x_pending) begin
+      if ((fn_reset_i || link_reset_i || cpl_abort_i) && x_pending) begin
         x_hit_q <= 1'b1;
       end
     end
   end
 
-  // A reset may drop X. Y is then free when it was queued after that reset,
-  // or when it is a completion, which survives a function reset unchosen.
+  // A reset or an abort may drop X. Y is then free when it was queued after
+  // that, or when it is a completion, which survives a function reset unchosen.
   logic excused;
 
   assign excused = x_hit_early_q || ((y_cls == ClassCpl) && x_hit_q);
@@ -482,6 +495,13 @@ module hnt_tx_arb_fv
     y_out && required_q && (y_cls == ClassNp) && (x_cls != y_cls));
   start_behind_end :
   cover property (@(posedge clk) disable iff (!rst_n) out_xfer && tx_eop[0] && tx_sop[1]);
+  two_starts :
+  cover property (@(posedge clk) disable iff (!rst_n) out_xfer && (tx_sop == '1));
+  pair_ordered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    y_out && required_q && !excused && x_out_lane[0] && y_out_lane[1]);
+  pair_chosen :
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.second);
   dropped_then_sent :
   cover property (@(posedge clk) disable iff (!rst_n) y_out && x_hit_q);
 
