@@ -210,14 +210,15 @@ another class:
   of another queue only if it is of another credit type, checked alone (so P
   and Msg heads never pair)
 * it is searched in round-robin order after the first class, the first class
-  last, among classes whose deficit stays positive after the first (same
-  class) or with one quantum added (other classes)
+  last, among classes whose deficit is positive with one quantum added (the
+  condition of a first choice), so the deficits and not the sizes gate it
 * its size is charged to its class deficit in the same cycle, on top of what
   the first choice leaves that class
 
 The second TLP behind every possible first class, and every deficit and
 credit headroom the pair can leave, is formed from registers in parallel with
-the first choice, which only selects. Both grants enter a four-entry grant
+the first choice, which only selects. The signs of the deficits that the
+choice reads are kept in flops beside them. Both grants enter a four-entry grant
 FIFO that takes and gives two per cycle and shifts toward its output, so the
 output stage reads the two oldest grants from flops.
 
@@ -225,13 +226,18 @@ Credits are checked with the modular rule reduced to short compares: a finite
 headroom never exceeds the outstanding maximum (127 headers, 2,047 data
 credits), so a head fits when the header headroom is not zero and its data
 credits (fewer than 1,024, as for a pair) are not above the data headroom.
+A new limit from the DLL is checked against the outstanding maximum in the
+cycle it reaches the arbiter and applied in the next, so its credits can be
+used one cycle later.
 
 The output stage packs TLPs at lane boundaries and drives a registered output
 with a skid, so ``tx_wait`` reaches one register only. A TLP that starts and
 ends in lane 0 is followed in lane 1 of the same beat by the next grant. The
 NP, Cpl and Msg queues keep their beat RAM twice, so two beats of one class
 can be read per cycle, and each queue shows its next two beats from two hold
-registers. The P queue reads one beat per cycle. Every read that starts is
+registers. The RAMs are read in every cycle, and the stream takes the data
+only in the cycle after it counted a read, because the take of the output
+stage comes too late for a read enable. The P queue reads one beat per cycle. Every read that starts is
 reported on ``rd_sent_*`` when its beat transfers, two per beat with slot 0
 the older. ``drain_mark_i`` marks the TLPs queued so far, and ``drain_done_o``
 rises when all of them have transferred. A link reset ends a drain at once.
