@@ -241,9 +241,10 @@ started TLP still has its start beat short of the P queue and the next TLP to
 start ends at or past the mark, or no write is pending at all. While
 ``msg_wait`` is high, a TLP that ends at or past the mark does not start, so it
 reaches the P queue at least two cycles after the message enters the Msg
-queue. The arbiter numbers a P start beat before a message entering in the
-same cycle, which is why the release may come in the cycle of the last start
-beat ahead. The Msg queue keeps the room the message was taken with, because
+queue. Since the release is registered, the message also enters at least two
+cycles after the last start beat ahead of it, and the order does not depend on
+how the arbiter numbers starts that meet in one cycle. The Msg queue keeps the
+room the message was taken with, because
 only ``hnt_msg_err`` fills it. Error messages carry no mark and leave when
 the output register is free. With no write pending, an application message
 enters the Msg queue two cycles after it is taken.

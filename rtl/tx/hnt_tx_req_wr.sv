@@ -834,6 +834,11 @@ module hnt_tx_req_wr
   held_tlp_past_mark :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     start_tlp && msg_wait_i |-> mark_dist[BeatCntW-1]);
+  // No write start beat reaches the queue while a released message waits, so the order
+  // holds whatever the arbiter does with starts that meet in one cycle.
+  no_start_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    msg_wait_i && msg_release_q |-> !sop_fire);
   whole_at_start :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i) start_tlp |-> data_whole);
   sop_after_last_data :
