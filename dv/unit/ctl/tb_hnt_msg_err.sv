@@ -10,10 +10,12 @@ module tb_hnt_msg_err;
   localparam int unsigned AdoptLimit = 300;
   localparam int unsigned LatencyLimit = 300;
   localparam int unsigned ArbDepth = 4;  // Msg queue of the arbiter
-  // Cycles from a message taken to its release: the first cycle, a 16-byte write in the realigner,
-  // and a 4 KB write at MPS 256 with two TLPs in the intake and the posted queue stalling
-  localparam int unsigned NumReleaseCases = 3;
-  localparam int unsigned ReleaseCases[NumReleaseCases] = '{1, 6, 160};
+  // Cycles from a message taken to its release: the first cycle, then the waits that the request
+  // unit's testbench sees for a message taken in the cycle after the last beat of a 16-byte write
+  // (7), of a 4 KB write at MPS 256 (15) and of a 4 KB write with the posted queue stalling (up
+  // to about 80)
+  localparam int unsigned NumReleaseCases = 4;
+  localparam int unsigned ReleaseCases[NumReleaseCases] = '{1, 7, 15, 80};
 
   // DUT
   logic                           clk;
@@ -667,8 +669,8 @@ module tb_hnt_msg_err;
       end
     end
     // directed: a message taken in the cycle after the last beat of a 16-byte write and of a
-    // 4 KB write waits while that write's TLPs are still in the realigner or the intake. The
-    // release delays are those the request unit gives in its own testbench.
+    // 4 KB write waits while that write's TLPs are still in the realigner or the intake, and
+    // leaves in the first cycle of its release
     foreach (ReleaseCases[i]) begin
       int unsigned n;
       directed_delay = ReleaseCases[i];

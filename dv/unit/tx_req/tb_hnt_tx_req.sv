@@ -250,6 +250,8 @@ module tb_hnt_tx_req;
   bit msg_queued;  // queued at the last rising edge
   bit msg_expect_wait;  // a directed message must find its write TLP not yet queued
   int unsigned n_msgs;
+  int unsigned msg_accept_cycle;
+  int unsigned msg_held;  // cycles from acceptance to the queue, last message
   int unsigned n_msgs_waited;  // messages accepted with an earlier write TLP not yet queued
   int unsigned n_msgs_passed;  // messages queued ahead of a write TLP that was already whole
   int unsigned n_wr_tlps;
@@ -681,6 +683,7 @@ module tb_hnt_tx_req;
       msg_queued = 1'b0;
       if (msg_accept) begin
         msg_w_mark = w_taken;
+        msg_accept_cycle = cycles;
         if (p_sops < w_taken) n_msgs_waited++;
         else if (msg_expect_wait) fail("directed message: its write TLP was queued already");
         msg_expect_wait = 1'b0;
@@ -688,6 +691,7 @@ module tb_hnt_tx_req;
       if (msg_wait && msg_release && msg_take) begin
         msg_queued = 1'b1;
         n_msgs++;
+        msg_held = cycles - msg_accept_cycle;
         if (p_sops < msg_w_mark)
           fail($sformatf(
                "message queued after %0d write TLPs, %0d had their last byte taken before it",
@@ -1150,8 +1154,8 @@ module tb_hnt_tx_req;
     end
     wait_quiet(50000);
     $display(
-        "tx_req msg: write of %0d bytes, message queued %0d cycles after the write was offered",
-        len, n);
+        "tx_req msg: write of %0d bytes, message queued %0d cycles after it was accepted, %0d after the write was offered",
+        len, msg_held, n);
   endtask
 
   task automatic msg_case(int unsigned nreq);
