@@ -107,7 +107,16 @@ DLL transmit
 The block sends each TLP as consecutive beats with no idle beat inside a TLP
 (``tx_valid`` stays high from the start beat to the end beat). Starts are at
 DW 0 or DW 8, and a TLP that ends in lane 0 may be followed by a start in lane
-1 of the same beat. The block never sends a TD bit or digest.
+1 of the same beat. A beat can therefore carry two starts (``tx_sop`` equal
+to 2'b11): a TLP of at most 8 DWs that starts and ends in lane 0, and the next
+TLP in lane 1, of the same class or another (two reads, two short completions,
+a message and a read, a read and a completion). The TLP in lane 1 is the later
+of the two in the order rules below. The block never sends a TD bit or digest.
+
+A beat held by ``tx_wait`` is held whole, with both of its starts, and
+transfers once. The credits of the TLPs of one beat are counted in lane order,
+so the TLP in lane 1 is sent only if its credits are left after the TLP in
+lane 0.
 
 Credit path
 ~~~~~~~~~~~
@@ -461,17 +470,22 @@ The host's completions are checked against the outstanding read before any of
 their data is used: Requester ID (the one the read TLP carried), Tag, TC, attributes, Lower Address equal to
 the next expected address, Byte Count equal to the bytes still expected and
 Length within them. A completion other than the last of its read TLP must end
-on a 64-byte boundary of the host address (the RCB is 64 or 128). Completions of
-one tag arrive in address order, completions of different tags in any order.
+on a 64-byte boundary of the host address (the RCB is 64 or 128). A completion
+that breaks this split rule fails the checks, so it is dropped as an
+Unexpected Completion and its read fails. Completions of one tag arrive in
+address order, completions of different tags in any order.
 
 Read data of a completion is delivered only after every posted request that
 arrived before it has been handed to the target, unless the completion has
 Relaxed Ordering set. The DMA read-data ready must never depend on the progress
 of another stream.
 
-The 32 KB completion log limits outstanding reads: reservations total at most
-8,176 DWs. A read whose space is not free waits, and the block stops
-accepting read TLP splits until it is.
+The 32 KB completion log holds 512 lines of 64 bytes and limits outstanding
+reads. A read TLP reserves one line for each 64-byte aligned chunk of host
+address that it touches (16 bytes at 0x3C take two lines), and reservations
+total at most 512 lines. A read whose lines are not free waits, and the block
+stops accepting read TLP splits until they are. The reservation of a read is
+released when its last beat is accepted on the read-data port.
 
 Errors
 ------
@@ -613,7 +627,10 @@ Resets
      - Keeps
    * - ``rst_n``
      - Everything, flow-control state included. Afterwards the block ignores
-       the DLL until ``fc_link_up`` has been seen low and then high.
+       the DLL until ``fc_link_up`` is high. The link counts as seen low at
+       every reset, because ``rst_n`` comes only with the link down, so
+       ``fc_link_up`` may rise in any cycle after ``rst_n`` rises, the first
+       one included.
      - nothing
    * - FLR (``cfg.flr``)
      - DMA requests, queued DMA and message TLPs not yet chosen for the link,
@@ -635,6 +652,11 @@ Rules:
   all-zero ``hnt_cfg_t`` (Bus Master Enable and Memory Space Enable clear,
   every BAR disabled).
 * While ``rst_n`` is asserted no port accepts or presents a transfer.
+* ``rst_n`` is released through a two-stage synchronizer. Counting the rising
+  edges of ``clk`` that sample ``rst_n`` high, the ports can first accept a
+  transfer at the fourth such edge, or at the edge after the first one that
+  samples ``fc_link_up`` high, whichever is later. This is the first cycle
+  after ``rst_n`` ends in the sense of the rule below.
 * FLR starts when ``cfg_ack`` answers a struct with ``flr`` set. From then on
   the function stays in reset until a struct with ``flr`` low is acknowledged.
   While the function is in reset (FLR or link down) the DMA, target and
@@ -650,11 +672,13 @@ Rules:
   function leaves reset. A request whose response was accepted whole on the
   target port before the reset began is answered. Every answered request, and
   every UR that the block answers itself ahead of the last answered request,
-  is completed as usual (split at RCB and MPS, each completion TLP whole). The
-  first request still owed a response, or not yet accepted on ``tgt_np``, is
-  cancelled together with every request after it. A UR that the block answers
-  itself and that lies between the last answered request and the first
-  cancelled one may be completed or cancelled.
+  is completed as usual, each completion TLP whole. A completion started after
+  ``cfg_req`` rose may already be split at the RCB and MPS of the struct that
+  requested the FLR, as for any change of those fields. The first request
+  still owed a response, or not yet accepted on ``tgt_np``, is cancelled
+  together with every request after it. A UR that the block answers itself and
+  that lies between the last answered request and the first cancelled one may
+  be completed or cancelled.
 * The FLR acknowledge waits until every completion of an answered request has
   been queued whole for transmission. They are sent like other queued
   completions, so completion credits withheld by the link partner can delay the

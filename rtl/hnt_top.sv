@@ -106,6 +106,7 @@ module hnt_top
   logic                       fn_reset;
   logic                       link_reset;
   logic                       tags_pending;
+  logic                       tags_busy;
 
   hnt_cfg_ctl #(
       .NumUnits(NumCfgUnits)
@@ -180,7 +181,7 @@ module hnt_top
       .cfg_next_i      (cfg_next),
       .cfg_pend_i      (cfg_pend),
       .cfg_adopted_o   (cfg_adopted[UnitParse]),
-      .tags_pending_i  (tags_pending),
+      .tags_pending_i  (tags_busy),
       .fn_reset_i      (fn_reset),
       .seg_beat_valid_o(seg_beat_valid),
       .seg_data_o      (seg_data),
@@ -233,11 +234,7 @@ module hnt_top
   logic         cpl_ready;
   hnt_tx_beat_t cpl_beat;
   hnt_tx_meta_t cpl_meta;
-  // The arbiter has no input yet to drop a completion left partly written by
-  // a function reset, so the abort pulse is not connected there.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         cpl_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         rx_msg_valid;
   logic         rx_msg_ready;
   hnt_msg_t     rx_msg;
@@ -370,6 +367,7 @@ module hnt_top
       .dma_rd_ready_i  (dma_rd_ready),
       .dma_rd_o        (dma_rd),
       .tags_pending_o  (tags_pending),
+      .tags_busy_o     (tags_busy),
       .err_o           (err_src[ErrSrcTag1:ErrSrcTag0]),
       .timeout_err_o   (err_src[ErrSrcTimeout]),
       .fn_idle_o       (fn_idle[UnitTag])
@@ -442,6 +440,7 @@ module hnt_top
       .rst_n           (core_rst_n),
       .fn_reset_i      (fn_reset),
       .link_reset_i    (link_reset),
+      .cpl_abort_i     (cpl_abort),
       .p_valid_i       (p_valid),
       .p_ready_o       (p_ready),
       .p_beat_i        (p_beat),

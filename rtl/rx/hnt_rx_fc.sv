@@ -104,8 +104,9 @@ module hnt_rx_fc
   logic        [ Lanes-1:0]              overflow;
   logic        [ Lanes-1:0]              data_at_eop;
   logic                                  same_type;
-  logic        [HdrCrW-1:0]              lane0_hdr;
-  logic        [ DataCrW:0]              lane0_data;
+  logic                                  lane0_takes;
+  logic                                  fits1_alone;
+  logic                                  fits1_after0;
   logic        [ Lanes-1:0]              append_en;
   logic        [ Lanes-1:0]              append_drop;
   logic        [ Lanes-1:0][   PosW-1:0] seg_pos;
@@ -114,6 +115,24 @@ module hnt_rx_fc
   logic        [ Lanes-1:0]              desc_push;
 
   assign seg_dws = line_t'(seg_data_i);
+
+  // FREE CREDITS
+  // A lane-1 TLP may use the credits of a lane-0 TLP dropped in the same beat,
+  // which return a cycle later, so a free count can be negative for one cycle.
+  // The top bit is its sign, and a negative count admits nothing. The counts
+  // are clamped from the counter flops, ahead of the segment's type select.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Completion fields are never read
+  hnt_fc_cnt_t free_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    free_pos     = free;
+    free_pos.ph  = free.ph[HdrCrW-1] ? '0 : free.ph;
+    free_pos.nph = free.nph[HdrCrW-1] ? '0 : free.nph;
+    free_pos.pd  = free.pd[DataCrW-1] ? '0 : free.pd;
+    free_pos.npd = free.npd[DataCrW-1] ? '0 : free.npd;
+  end
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -124,17 +143,8 @@ module hnt_rx_fc
                           || seg_i[lane].route == RouteDrop);
       start[lane] = present[lane] && seg_i[lane].sop && mine[lane];
       need_data[lane] = seg_i[lane].data_credits;
-      free_hdr[lane] = is_posted[lane] ? free.ph : free.nph;
-      free_data[lane] = is_posted[lane] ? free.pd : free.npd;
-      // A lane-1 TLP may use the credits of a lane-0 TLP dropped in the same
-      // beat, which return a cycle later, so a free count can be negative for
-      // one cycle. The top bit is its sign, and a negative count admits nothing.
-      if (free_hdr[lane][HdrCrW-1]) begin
-        free_hdr[lane] = '0;
-      end
-      if (free_data[lane][DataCrW-1]) begin
-        free_data[lane] = '0;
-      end
+      free_hdr[lane] = is_posted[lane] ? free_pos.ph : free_pos.nph;
+      free_data[lane] = is_posted[lane] ? free_pos.pd : free_pos.npd;
       if (!seg_i[lane].hdr.fmt[1]) begin
         len_dw[lane] = '0;
       end else if (seg_i[lane].hdr.length == '0) begin
@@ -153,12 +163,16 @@ module hnt_rx_fc
   // Lane 1 starts after lane 0 ends in the same beat, so the credits that
   // lane 0 commits there are taken from what lane 1 sees as free.
   assign same_type = (is_posted[0] == is_posted[1]);
-  assign lane0_hdr = (p_commit[0] || np_commit[0]) && same_type ? HdrCrW'(1) : '0;
-  assign lane0_data = (p_commit[0] || np_commit[0]) && same_type ? (DataCrW + 1)'(need_data[0]) : '0;
+  assign lane0_takes = (p_commit[0] || np_commit[0]) && same_type;
 
   assign fits[0] = (free_hdr[0] != '0) && (need_data[0] <= free_data[0]);
-  assign fits[1] = (free_hdr[1] > lane0_hdr)
-                 && ((DataCrW + 1)'(need_data[1]) + lane0_data <= (DataCrW + 1)'(free_data[1]));
+  // Both outcomes of lane 0 are compared from the segment fields, and its late
+  // commit only selects one.
+  assign fits1_alone = (free_hdr[1] != '0) && (need_data[1] <= free_data[1]);
+  assign fits1_after0 = (free_hdr[1] > HdrCrW'(1))
+      && ((DataCrW + 1)'(need_data[1]) + (DataCrW + 1)'(need_data[0])
+          <= (DataCrW + 1)'(free_data[1]));
+  assign fits[1] = lane0_takes ? fits1_after0 : fits1_alone;
 
   assign admit[0] = start[0] ? fits[0] : cur_admit_q;
   assign admit[1] = fits[1];

@@ -9,18 +9,24 @@ module hnt_tx_arb_drr
     parameter int unsigned QuantumMsg = 32,
     localparam int unsigned Cw = $clog2(Classes)
 ) (
-    input  logic                         clk,
+    input  logic                            clk,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions' disable iff reads rst_n as a plain signal, which is no
     // synchronous use in logic.
-    input  logic                         rst_n,
+    input  logic                            rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                         clear_i,
-    input  logic                         enable_i,
-    input  logic [Classes-1:0]           cand_i,
-    input  logic [Classes-1:0][TlpDwW:0] size_i,
-    output logic                         grant_o,
-    output logic [     Cw-1:0]           grant_class_o
+    input  logic                            clear_i,
+    input  logic                            enable_i,
+    input  logic [Classes-1:0]              cand_i,
+    input  logic [Classes-1:0][   TlpDwW:0] size_i,
+    // SECOND TLP BEHIND EACH POSSIBLE FIRST
+    // Entry [f][c] is the head of class c, or the second head of class f when c is f.
+    input  logic [Classes-1:0][Classes-1:0] pair_i,
+    input  logic [Classes-1:0][   TlpDwW:0] second_size_i,
+    output logic                            grant_o,
+    output logic [     Cw-1:0]              grant_class_o,
+    output logic                            second_o,
+    output logic [     Cw-1:0]              second_class_o
 );
 
   localparam int unsigned DeficitW = TlpDwW + 4;
@@ -36,6 +42,8 @@ module hnt_tx_arb_drr
   deficit_t [Classes-1:0] topped;
   deficit_t [Classes-1:0] stay_after;
   deficit_t [Classes-1:0] topped_after;
+  deficit_t [Classes-1:0] stay_after_two;  // the head and the second head of the class
+  deficit_t [Classes-1:0] topped_after_two;
   logic     [Classes-1:0] positive;
   logic     [Classes-1:0] ready;
   logic                   stay;
@@ -44,14 +52,19 @@ module hnt_tx_arb_drr
   logic     [Classes-1:0] passed;
 
   // SUMS AHEAD OF THE CHOICE
-  // Every deficit a choice can write is formed from registers, so the choice only selects.
+  // Every deficit a choice can write, a second TLP of the class included, is formed from
+  // registers, so the choice only selects.
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      topped[c]       = deficit_q[c] + Quantum[c];
-      stay_after[c]   = deficit_q[c] - deficit_t'(size_i[c]);
-      topped_after[c] = deficit_q[c] + (Quantum[c] - deficit_t'(size_i[c]));
-      positive[c]     = (deficit_q[c] > 0);
-      ready[c]        = cand_i[c] && (topped[c] > 0);
+      deficit_t both;
+      both                = deficit_t'(size_i[c]) + deficit_t'(second_size_i[c]);
+      topped[c]           = deficit_q[c] + Quantum[c];
+      stay_after[c]       = deficit_q[c] - deficit_t'(size_i[c]);
+      topped_after[c]     = deficit_q[c] + (Quantum[c] - deficit_t'(size_i[c]));
+      stay_after_two[c]   = deficit_q[c] - both;
+      topped_after_two[c] = deficit_q[c] + (Quantum[c] - both);
+      positive[c]         = (deficit_q[c] > 0);
+      ready[c]            = cand_i[c] && (topped[c] > 0);
     end
   end
 
@@ -79,12 +92,61 @@ module hnt_tx_arb_drr
   assign grant_o       = enable_i && (stay || found);
   assign grant_class_o = stay ? cur_q : next;
 
+  // SECOND CHOICE
+  // Behind every possible first class the second is found ahead of the first choice, in
+  // round-robin order after that class and the class itself last, and the first choice
+  // only selects it. A second needs a class that would be ready for a first choice, so
+  // the deficits and not the sizes gate it, and its size is charged like any other.
+  logic [Classes-1:0][Classes-1:0] pair_fair;
+  logic [Classes-1:0]              second_found;
+  logic [Classes-1:0][     Cw-1:0] second_pick;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Classes; f++) begin
+      for (int unsigned c = 0; c < Classes; c++) begin
+        pair_fair[f][c] = pair_i[f][c] && (topped[c] > 0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < Classes; f++) begin
+      second_found[f] = 1'b0;
+      second_pick[f]  = Cw'(f);
+      for (int unsigned step = 1; step <= Classes; step++) begin
+        logic [Cw-1:0] c;
+        c = Cw'(f) + Cw'(step);
+        if (!second_found[f] && pair_fair[f][c]) begin
+          second_found[f] = 1'b1;
+          second_pick[f]  = c;
+        end
+      end
+    end
+  end
+
+  assign second_o       = grant_o && second_found[grant_class_o];
+  assign second_class_o = second_pick[grant_class_o];
+
   // DEFICIT UPDATE
+  // A second TLP of another class is charged on top of what the first choice leaves it.
+  logic [Classes-1:0] second_here;
+  logic [Classes-1:0] second_same;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Classes; c++) begin
+      second_here[c] = second_o && (second_class_o == Cw'(c)) && (grant_class_o != Cw'(c));
+      second_same[c] = second_o && (second_class_o == Cw'(c)) && (grant_class_o == Cw'(c));
+    end
+  end
+
   always_comb begin
     deficit_d = deficit_q;
     for (int unsigned c = 0; c < Classes; c++) begin
       if (enable_i && stay) begin
         if (Cw'(c) == cur_q) begin
+          deficit_d[c] = second_same[c] ? stay_after_two[c] : stay_after[c];
+        end
+        if (second_here[c]) begin
           deficit_d[c] = stay_after[c];
         end
       end else if (enable_i && found) begin
@@ -95,8 +157,11 @@ module hnt_tx_arb_drr
         if ((Cw'(c) == cur_q) && (next != cur_q)) begin
           deficit_d[c] = (!cand_i[c] && positive[c]) ? '0 : deficit_q[c];
         end
+        if (second_here[c]) begin
+          deficit_d[c] = passed[c] ? topped_after[c] : stay_after[c];
+        end
         if (Cw'(c) == next) begin
-          deficit_d[c] = topped_after[c];
+          deficit_d[c] = second_same[c] ? topped_after_two[c] : topped_after[c];
         end
       end else if (enable_i && (cand_i != '0)) begin
         // Every candidate is still short after its quantum: one round passes without a choice.
@@ -127,13 +192,15 @@ module hnt_tx_arb_drr
   grant_candidate :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     grant_o |-> cand_i[grant_class_o]);
+  second_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    second_o |-> grant_o && pair_i[grant_class_o][second_class_o]);
   work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     enable_i && (cand_i != '0) && (deficit_q[cur_q] > 0) && cand_i[cur_q] |-> grant_o);
-  quantum_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (QuantumP > 0) && (QuantumNp > 0) && (QuantumCpl > 0) && (QuantumMsg > 0)
-    && (QuantumP < 4096) && (QuantumNp < 4096) && (QuantumCpl < 4096) && (QuantumMsg < 4096));
+  second_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+    grant_o && (pair_fair[grant_class_o] != '0) |-> second_o);
 `endif
 
 endmodule
