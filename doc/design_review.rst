@@ -199,10 +199,8 @@ none does yet. A test listed in the known issues still fails on the design.
        shared, with one line reserved per chunk. Completions of one read split
        only at RCB boundaries, so each line is written whole by one completion.
        Lines are freed per bank, with a write buffer.
-     - Top tests ``ab5_log_full_waiting`` (known issue: the log is still freed
-       at its tail, so one waiting read holds back every stream) and
-       ``ab5_rcb_rule_broken``, and ``rx_throughput`` for the random-order
-       figure.
+     - Top tests ``ab5_log_full_waiting`` and ``ab5_rcb_rule_broken``, and
+       ``rx_throughput`` for the random-order figure.
    * - AB-6
      - A change of requester ID fails every outstanding read, because
        completions are checked against the current ID rather than the one each
