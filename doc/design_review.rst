@@ -153,7 +153,7 @@ none does yet. A test listed in the known issues still fails on the design.
      - A function reset cancels only contexts whose response has not fully
        arrived. Answered contexts still form and queue their completions, and
        the FLR acknowledge waits until they are queued whole.
-     - Top test ``ab1_flr_answered`` (known issue).
+     - Top test ``ab1_flr_answered``.
    * - AB-2
      - A message taken in the cycle after the last beat of a short write gets
        its posted number before the write TLP, still in the realigner, reaches
