@@ -705,6 +705,7 @@ module hnt_tb;
     longint          sent_cycle;
     int unsigned     wr_mark;  // DMA writes done before the target took the request
     bit              first_seen;
+    bit              stale;  // open at a function reset, so its completions are optional
   endclass
 
   host_req     host_reqs[256];
@@ -756,6 +757,12 @@ module hnt_tb;
     endcase
   endfunction
 
+  function automatic void host_req_close(host_req r);
+    r.busy = 0;
+    if (r.stale) r.stale = 0;
+    else host_req_busy--;
+  endfunction
+
   // Completion from the block for a host request
   function automatic void host_completion(tb_tlp t, longint sop_cycle);
     host_req r;
@@ -773,7 +780,8 @@ module hnt_tb;
     if (lat_tx_sop[t.tag] == 0) lat_tx_sop[t.tag] = sop_cycle;
 
     // Every write done before the target took the request was queued ahead of this completion
-    if (!r.first_seen && !t.attr[1] && !rm.abort_ok && !rm.loose && rm.wr_complete < r.wr_mark)
+    if (!r.first_seen && !r.stale && !t.attr[1] && !rm.abort_ok && !rm.loose &&
+        rm.wr_complete < r.wr_mark)
       tb_fail($sformatf("completion tag %0h passed a write: %0d writes complete on the link, %0d done first",
                         t.tag, rm.wr_complete, r.wr_mark));
     r.first_seen = 1;
@@ -786,14 +794,12 @@ module hnt_tb;
       if (r.is_cfg && (t.byte_count != 4 || t.lower_addr != 0))
         tb_fail($sformatf("configuration completion Byte Count %0d Lower Address %h",
                           t.byte_count, t.lower_addr));
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
       return;
     end
     if (!t.has_data()) begin
       tb_fail($sformatf("completion without data for %s", r.tlp.sprint()));
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
       return;
     end
     if (r.is_cfg) begin
@@ -803,8 +809,7 @@ module hnt_tb;
         if (r.tlp.first_be[b] && t.data[0][8*b+:8] !== r.expect_bytes[b])
           tb_fail($sformatf("configuration read data %h, byte %0d expected %h", t.data[0], b,
                             r.expect_bytes[b]));
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
       return;
     end
 
@@ -834,8 +839,7 @@ module hnt_tb;
     r.next += nbytes;
     r.left -= nbytes;
     if (r.left == 0) begin
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
     end
   endfunction
 
@@ -1499,7 +1503,11 @@ module hnt_tb;
     rx_q.delete();
     host_reads.delete();
     foreach (host_tag_busy[i]) host_tag_busy[i] = 0;
-    foreach (host_reqs[i]) if (host_reqs[i] != null) host_reqs[i].busy = 0;
+    foreach (host_reqs[i])
+      if (host_reqs[i] != null) begin
+        host_reqs[i].busy = 0;
+        host_reqs[i].stale = 0;
+      end
     host_req_busy = 0;
     @(posedge clk);
   endtask
@@ -1595,9 +1603,16 @@ module hnt_tb;
   int unsigned host_err_pct = 0;  // host requests that miss or get UR or CA
 
   // Host BAR step: writes only while no BAR read is outstanding
+  // Errors of one type in one cycle give one pulse, so an error request is sent only once
+  // the errors before it have been seen, and every pulse can be counted
+  function automatic bit err_settled(err_e e);
+    return rm.err_seen[e] + rm.err_slack[e] >= rm.err_expected[e];
+  endfunction
+
   task automatic host_bar_step();
     int unsigned kind;
     if (host_err_pct != 0 && chance(host_err_pct)) begin
+      if (!err_settled(ErrUnsupReq) || !err_settled(ErrCplAbort)) return;
       case ($urandom_range(3, 0))
         // Within one 4 KB page, so the request is not also malformed
         0: host_bar_write(BarMiss + 4 * $urandom_range(1000, 0), $urandom_range(64, 1));
@@ -2601,6 +2616,7 @@ module hnt_tb;
   int unsigned churn_gap_max;
   int unsigned churn_credit_kind;  // 0 tight, 1 near the outstanding limits, 2 infinite
   int unsigned churn_max_len;
+  bit          churn_flr_live;  // host requests stay in flight into an FLR
 
   task automatic churn_traffic();
     churn_running = 1;
@@ -2710,11 +2726,36 @@ module hnt_tb;
     rm.n_misc++;
   endtask
 
+  // Host state of requests cut by an FLR: open requests may or may not be answered, target
+  // requests not yet handed on are dropped, and the BAR bytes of dropped writes are whatever
+  // the application holds
+  function automatic void churn_host_cut();
+    rx_item keep[$];
+    foreach (host_reqs[i])
+      if (host_reqs[i] != null && host_reqs[i].busy && !host_reqs[i].stale) begin
+        host_reqs[i].stale = 1;
+        host_req_busy--;
+      end
+    foreach (rm.tgt_p_exp[i])
+      for (int k = 0; k < 4 * rm.tgt_p_exp[i].len_dw; k++)
+        bar_ref[rm.tgt_p_exp[i].addr+k] = tgt_byte(rm.tgt_p_exp[i].addr + k);
+    rm.tgt_p_exp.delete();
+    rm.tgt_np_exp.delete();
+    rm.msg_rx_exp.delete();
+    rm.posted_sent = rm.posted_done;
+    tgt_p_beat = 0;
+
+    // Host requests the DLL model has not started are never sent
+    foreach (rx_q[i]) if (rx_q[i].fc == FcCpl || rx_q[i].discard) keep.push_back(rx_q[i]);
+    rx_q = keep;
+  endfunction
+
   task automatic churn_flr();
     hnt_cfg_t c;
     int lat;
     longint end_edge;
-    churn_quiesce_host();
+    if (churn_flr_live) host_traffic_on = 0;
+    else churn_quiesce_host();
     churn_stop();
     rm.loose = 1;
     fn_in_reset = 1;
@@ -2724,7 +2765,13 @@ module hnt_tb;
 
     // Transfers of the acknowledge cycle belong to the old function state
     repeat (2) @(posedge clk);
-    rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
+    if (churn_flr_live) begin
+      rm.settle_errors((NumErrTypes'(1) << ErrPoisoned) | (NumErrTypes'(1) << ErrUnsupReq) |
+                       (NumErrTypes'(1) << ErrCplAbort));
+      churn_host_cut();
+    end else begin
+      rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
+    end
     drop_function_state();
     check_fn_reset_state("FLR", $urandom_range(300, 50));
     first_cycle_offer();
@@ -2799,6 +2846,7 @@ module hnt_tb;
     churn_gap_max = $urandom_range(30, 0);
     churn_max_len = chance(50) ? 4096 : $urandom_range(16384, 512);
     host_err_pct = chance(50) ? 0 : $urandom_range(20, 1);
+    churn_flr_live = chance(50);
     events = $urandom_range(24, 8);
     gap_lo = $urandom_range(600, 100);
     gap_hi = gap_lo + $urandom_range(3000, 200);
@@ -2809,6 +2857,7 @@ module hnt_tb;
              cpl_split_max, host_cpl_random_order, credit_late_max, fc_ack_delay_max,
              tx_finite_cpl, churn_credit_kind, churn_dma_pct, churn_gap_max, churn_max_len,
              host_err_pct, events, gap_lo, gap_hi);
+    $display("KNOBS host requests in flight at FLR %0b", churn_flr_live);
     $display("KNOBS event weights %p for %p", weight, names);
     total = weight.sum();
 
@@ -2877,7 +2926,7 @@ module hnt_tb;
             rm.n_misc++;
           end
         end
-        "cpl_fail": host_fail_mode = chance(50) ? 1 : 2;
+        "cpl_fail": if (err_settled(ErrPoisoned)) host_fail_mode = chance(50) ? 1 : 2;
         default: cfg_change(c, names[kind], lat);
       endcase
     end
