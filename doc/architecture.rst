@@ -190,16 +190,58 @@ is stored whole, its credits suffice and:
 * read: both posted queues' oldest unchosen TLPs are not older than its stamp
 * completion without RO: as a read
 
+Each queue keeps its two oldest entries in registers (the head and the second
+head), with their order flags. The flags are formed one cycle ahead from the
+oldest unchosen sequence numbers of that cycle, for every entry that a pop can
+bring to the front, and the pop only selects among them. A flag one cycle old
+is never ahead of the present marks, so it can only hold a TLP back for a
+cycle (a read right behind a posted TLP chosen in the previous cycle).
+
 Deficit round robin chooses among eligible heads with a quantum per class in
-DWs. The output stage packs TLPs at lane boundaries and drives a registered
-output with a skid, so ``tx_wait`` reaches one register only. A read's tag is
-reported on ``rd_sent_*`` when its last beat transfers. ``drain_mark_i`` marks
-the TLPs queued so far, and ``drain_done_o`` rises when all of them have
-transferred.
+DWs. When the chosen TLP fits one lane (at most 8 DWs), a second TLP is chosen
+in the same cycle from the second head of the same class or the head of
+another class:
+
+* its order flags are those of the cycle, which do not count the first TLP as
+  chosen, so a second never passes anything that the first would have to
+  wait for
+* a second head of the same queue is checked against the credits of both
+  (the queue keeps the sum of their data credits in a register), and the head
+  of another queue only if it is of another credit type, checked alone (so P
+  and Msg heads never pair)
+* it is searched in round-robin order after the first class, the first class
+  last, among classes whose deficit stays positive after the first (same
+  class) or with one quantum added (other classes)
+* its size is charged to its class deficit in the same cycle, on top of what
+  the first choice leaves that class
+
+The second TLP behind every possible first class, and every deficit and
+credit headroom the pair can leave, is formed from registers in parallel with
+the first choice, which only selects. Both grants enter a four-entry grant
+FIFO that takes and gives two per cycle and shifts toward its output, so the
+output stage reads the two oldest grants from flops.
+
+Credits are checked with the modular rule reduced to short compares: a finite
+headroom never exceeds the outstanding maximum (127 headers, 2,047 data
+credits), so a head fits when the header headroom is not zero and its data
+credits (fewer than 1,024, as for a pair) are not above the data headroom.
+
+The output stage packs TLPs at lane boundaries and drives a registered output
+with a skid, so ``tx_wait`` reaches one register only. A TLP that starts and
+ends in lane 0 is followed in lane 1 of the same beat by the next grant. The
+NP, Cpl and Msg queues keep their beat RAM twice, so two beats of one class
+can be read per cycle, and each queue shows its next two beats from two hold
+registers. The P queue reads one beat per cycle. Every read that starts is
+reported on ``rd_sent_*`` when its beat transfers, two per beat with slot 0
+the older. ``drain_mark_i`` marks the TLPs queued so far, and ``drain_done_o``
+rises when all of them have transferred. A link reset ends a drain at once.
 
 On ``fn_reset_i`` the P, NP and Msg queues drop every TLP not yet chosen,
 while a TLP already chosen (its credits consumed) is still sent. The Cpl queue
-keeps whole TLPs and drops a partly written one. On ``link_reset_i`` the
+keeps its TLPs and goes on taking beats, so the completer can finish a
+partly written completion during the reset. It drops a partly written TLP
+only on ``cpl_abort_i``, a one-cycle pulse from the completer with
+``cpl_valid`` low. On ``link_reset_i`` the
 credit limits clear at once, no new TLP is chosen, a TLP partly sent to the
 DLL is finished, and then every queue is emptied. ``hnt_top`` closes a receive
 TLP cut short by link down as nullified in lane 0, so every unit rolls it
@@ -286,9 +328,9 @@ extended tag that has not yet reached the arbiter.
 Tags and completion log
 -----------------------
 
-``hnt_tag_cpl`` allocates tags with their reservation (DW span in the log and
-one descriptor per 64-byte host chunk), checks completions before any payload
-is appended, appends payload through its own ``hnt_append`` into the 32 KB log
+``hnt_tag_cpl`` allocates tags with their reservation (one log line per
+64-byte host chunk of the read), checks completions before any payload is
+stored, places payload by host address into 64-byte lines of the 32 KB log
 (512 lines in eight banks of two ``fakeram7_64x256`` macros), and delivers
 read data per stream in request order. The check forwards the effect of every
 older in-flight completion of the same tag, lane 0 of a beat before lane 1.
@@ -307,18 +349,46 @@ header built before the change in the first cycle of the change.
 ``tags_busy_o`` also counts tags in quarantine and holds the receive MPS limit
 for completions.
 
-Descriptors sit in one ring shared by all streams, numbered in arrival order
-like the commit records that free the log tail. The ring holds 1,024
-descriptors in two RAMs split by odd and even number, so two completions of
-one beat never collide. Each descriptor links back to the previous completion
-of its tag, and the reader follows the links from the tag's last completion
-and puts them back in address order in a 128-entry buffer. A read that
-fails by a mismatch, poisoned data, a malformed part or a completion before it
-was sent is quarantined like a timed-out one, because later parts of it may
-still arrive. UR or CA status and aborted placeholders free the tag at once. A tag, its
-log space and its descriptors are freed when the read's last beat is accepted
-on the read-data port, so beats waiting in the output queue still count
-against the 8,176-DW limit.
+A line never holds data of two tags. Completions of one read split only at
+64-byte host boundaries, so every line is written whole by one completion, the
+first and last line of a read only partly, and no write mask or merge is
+needed. ``hnt_cpl_lines`` rotates each lane's payload to its host DW position
+(a 16-way DW rotation, registered) and merges it with the open line of a
+completion that continues from the previous beat. A beat can end two
+completions, so up to four lines leave in one cycle.
+
+Lines wait in a 16-entry write buffer (``hnt_cpl_store``) until their
+completion ends, and a nullified or malformed completion rewinds the buffer
+to drop them. Final lines leave the buffer in order, up to four a cycle, each
+into a bank that has a free line and that the reader will not read in the
+next cycle, and the bank write itself takes place in that next cycle from
+registers. Each bank keeps a bitmap of its free lines and a registered pick of
+the lowest free one, so a line is taken without a search. The choice of banks
+looks at no tag state. A cycle later the store links each line into its
+tag's chain in address order (first line per tag, next line per line, count
+per tag), or gives it back to its bank when its read has failed or ended. A
+tag is not granted again while a line of it waits in the buffer, so a line
+is never chained into a later read of the same tag.
+
+The reader starts a tag only when all its lines are chained, or when it has
+failed, and then follows the chain, one line per beat, so beat k of a read is
+the k-th line of the tag and needs no realignment. A beat command waits one
+cycle in a command stage before it issues, so the bank of the next read is
+known from registers. When the output queue may be full, that bank is not
+held back from writes, and a read that meets a write waits a cycle. A line is
+freed to its bank when its read is issued, because the beat then lives in the
+output queue. A failed tag delivers error beats, reading and freeing the
+lines it has. A read
+that fails by a mismatch, poisoned data, a malformed part or a completion
+before it was sent is quarantined like a timed-out one, because later parts of
+it may still arrive. UR or CA status and aborted placeholders free the tag at
+once. A tag and its reservation are freed when the read's last beat is
+accepted on the read-data port.
+
+The buffer depth and the drain of four lines a cycle are not proved to
+suffice. Overflow needs more than four line writes a cycle for several
+cycles while the free lines sit in fewer than four banks, and an assertion
+flags it.
 Error events leave on the lane where the completion ends.
 
 Configuration control
