@@ -52,6 +52,15 @@ module hnt_tag_table_fv
   logic                                pending;
   logic                                busy;
 
+  // The requester ID is data kept per tag and no property reads it, so it is
+  // tied off to keep 4,096 free state bits out of the proof
+  hnt_tag_req_t alloc_req_id0;
+
+  always_comb begin
+    alloc_req_id0              = alloc_req_i;
+    alloc_req_id0.requester_id = '0;
+  end
+
   hnt_tag_table #(
       .TimeoutShift(24),
       .RemW        (RemW),
@@ -69,7 +78,7 @@ module hnt_tag_table_fv
       .grant_i        (grant_i),
       .alloc_i        (alloc),
       .alloc_tag_i    (alloc_tag),
-      .alloc_req_i    (alloc_req_i),
+      .alloc_req_i    (alloc_req_id0),
       .rd_sent_valid_i(rd_sent_valid_i),
       .rd_sent_tag_i  (rd_sent_tag_i),
       .upd_valid_i    (upd_valid_i),

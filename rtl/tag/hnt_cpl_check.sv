@@ -86,6 +86,7 @@ module hnt_cpl_check
     logic [CntW-1:0] dw_count;
     logic [RemW-1:0] bc_full;
     logic [RemW-1:0] bytes;
+    logic [RemW-1:0] rem_after;    // valid when the Byte Count matches the tag
     logic [NaW-1:0]  na_after;
     logic            length_ok;
     logic            id_ok;        // requester ID and TC
@@ -201,6 +202,7 @@ module hnt_cpl_check
     pre.length_ok   = final_part ? ((covered - pre.bc_full) < RemW'(4)) : (end_dw == '0);
     pre.bytes       = final_part ? pre.bc_full : covered;
     pre.na_after    = hdr.lower_addr + NaW'(pre.bytes);
+    pre.rem_after   = pre.bc_full - pre.bytes;
     pre.id_ok       = (hdr.requester_id == rid) && (hdr.tc == '0);
     pre.status_ok   = (hdr.cpl_status == CplSc) && hdr.fmt[1];
     pre.status_fail = (hdr.cpl_status == CplUr) || (hdr.cpl_status == CplCa);
@@ -242,7 +244,9 @@ module hnt_cpl_check
     v             = '0;
     v.tag         = hdr.tag;
     v.dw_count    = pre.dw_count;
-    v.rem_after   = base.rem - pre.bytes;
+    // An accepted completion's Byte Count equals the bytes the tag expects,
+    // so the count left is taken from the header, off the lookup loop
+    v.rem_after   = pre.rem_after;
     v.na_after    = pre.na_after;
     v.count_after = base.count + 1'b1;
     v.matched     = base.live && base.sent && !base.failed && !base.done && !base.quar;
