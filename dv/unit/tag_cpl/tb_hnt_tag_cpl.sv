@@ -1204,7 +1204,7 @@ module tb_hnt_tag_cpl;
     tlp_c extra_read;
     ready_pct = 0;
 
-    // four single-line reads, finished first so their records lead the ring
+    // four single-line reads, finished first
     for (int i = 0; i < 4; i++) begin
       add_request(64'h1000 + 64 * i, 64, 0, 4096, 1'b0);
       small_reads.push_back(last_req());
