@@ -88,8 +88,6 @@ module hnt_rx_fc
   logic        [ Lanes-1:0]              active;
   logic        [ Lanes-1:0][DataCrW-1:0] need_data;
   logic        [ Lanes-1:0][ TlpDwW-1:0] len_dw;
-  logic        [ Lanes-1:0][ HdrCrW-1:0] free_hdr;
-  logic        [ Lanes-1:0][DataCrW-1:0] free_data;
   logic        [ Lanes-1:0]              fits;
   logic        [ Lanes-1:0]              admit;
   logic        [ Lanes-1:0]              kill;
@@ -143,8 +141,6 @@ module hnt_rx_fc
                           || seg_i[lane].route == RouteDrop);
       start[lane] = present[lane] && seg_i[lane].sop && mine[lane];
       need_data[lane] = seg_i[lane].data_credits;
-      free_hdr[lane] = is_posted[lane] ? free_pos.ph : free_pos.nph;
-      free_data[lane] = is_posted[lane] ? free_pos.pd : free_pos.npd;
       if (!seg_i[lane].hdr.fmt[1]) begin
         len_dw[lane] = '0;
       end else if (seg_i[lane].hdr.length == '0) begin
@@ -156,22 +152,40 @@ module hnt_rx_fc
     end
   end
 
-  assign active[0] = start[0] || (present[0] && !seg_i[0].sop && cur_active_q);
-  assign active[1] = start[1];
+  assign active[0]   = start[0] || (present[0] && !seg_i[0].sop && cur_active_q);
+  assign active[1]   = start[1];
 
   // ADMISSION
   // Lane 1 starts after lane 0 ends in the same beat, so the credits that
   // lane 0 commits there are taken from what lane 1 sees as free.
-  assign same_type = (is_posted[0] == is_posted[1]);
+  assign same_type   = (is_posted[0] == is_posted[1]);
   assign lane0_takes = (p_commit[0] || np_commit[0]) && same_type;
 
-  assign fits[0] = (free_hdr[0] != '0) && (need_data[0] <= free_data[0]);
-  // Both outcomes of lane 0 are compared from the segment fields, and its late
-  // commit only selects one.
-  assign fits1_alone = (free_hdr[1] != '0) && (need_data[1] <= free_data[1]);
-  assign fits1_after0 = (free_hdr[1] > HdrCrW'(1))
-      && ((DataCrW + 1)'(need_data[1]) + (DataCrW + 1)'(need_data[0])
-          <= (DataCrW + 1)'(free_data[1]));
+  // Each check is made against the posted and the non-posted counts side by
+  // side, and the segment's type selects the result. Both outcomes of lane 0
+  // are compared from the segment fields, and its late commit only selects
+  // one.
+  logic [Lanes-1:0] fits_p;
+  logic [Lanes-1:0] fits_np;
+  logic             after0_p;
+  logic             after0_np;
+  logic [DataCrW:0] need_both;
+
+  assign need_both = (DataCrW + 1)'(need_data[1]) + (DataCrW + 1)'(need_data[0]);
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      fits_p[lane]  = (free_pos.ph != '0) && (need_data[lane] <= free_pos.pd);
+      fits_np[lane] = (free_pos.nph != '0) && (need_data[lane] <= free_pos.npd);
+    end
+  end
+
+  assign after0_p = (free_pos.ph > HdrCrW'(1)) && (need_both <= (DataCrW + 1)'(free_pos.pd));
+  assign after0_np = (free_pos.nph > HdrCrW'(1)) && (need_both <= (DataCrW + 1)'(free_pos.npd));
+
+  assign fits[0] = is_posted[0] ? fits_p[0] : fits_np[0];
+  assign fits1_alone = is_posted[1] ? fits_p[1] : fits_np[1];
+  assign fits1_after0 = is_posted[1] ? after0_p : after0_np;
   assign fits[1] = lane0_takes ? fits1_after0 : fits1_alone;
 
   assign admit[0] = start[0] ? fits[0] : cur_admit_q;
