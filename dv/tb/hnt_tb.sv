@@ -536,7 +536,8 @@ module hnt_tb;
       if (!fc_link_up) tx_stale = 1;
       if (tx_held && (!tx_valid || tx_data !== tx_held_data ||
                       {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]} !== tx_held_ctl))
-        tb_fail("transmit beat changed during tx_wait");
+        tb_fail($sformatf("transmit beat changed during tx_wait in cycle %0d: valid %0b sop %b eop %b, held sop/eop %b, link up %0b",
+                          cycle, tx_valid, tx_sop, tx_eop, tx_held_ctl[5:2], fc_link_up));
       tx_held = tx_valid && tx_wait;
       tx_held_data = tx_data;
       tx_held_ctl = {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]};

@@ -170,6 +170,9 @@
     tb_tlp t;
     int tag;
     longint unsigned a;
+
+    // Cleared here because one simulator keeps the handle of the previous call
+    t = null;
     has_hdr = 1;
     advisory = 0;
     a = Bar0Base + 64'h2_0000 + 64'h1000 * salt;
