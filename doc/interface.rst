@@ -114,7 +114,11 @@ a message and a read, a read and a completion). The TLP in lane 1 is the later
 of the two in the order rules below. The block never sends a TD bit or digest.
 
 A beat held by ``tx_wait`` is held whole, with both of its starts, and
-transfers once. The credits of the TLPs of one beat are counted in lane order,
+transfers once. Link down is the one exception. From the cycle after
+``fc_link_up`` falls, a held beat drops every TLP start it carries (``tx_sop``
+and ``tx_eop`` of that lane and of the lanes after it go low, with their data
+and ``tx_eop_dw`` zero), while the part of a TLP already partly sent is kept and
+finished. A TLP whose start beat has not transferred is never sent. The credits of the TLPs of one beat are counted in lane order,
 so the TLP in lane 1 is sent only if its credits are left after the TLP in
 lane 0.
 
