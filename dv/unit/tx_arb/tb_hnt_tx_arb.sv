@@ -650,9 +650,6 @@ module tb_hnt_tx_arb;
       end
       // a link reset abandons the drain, so done may rise before the open TLP ends
       drain_open = 1'b0;
-    held_pairs = 0;
-    starts_total = 0;
-    beats_total = 0;
       init_seen = 1'b0;
       for (int t = 0; t < Types; t++) begin
         lim_h[t]  = 0;
@@ -684,8 +681,10 @@ module tb_hnt_tx_arb;
   end
 
   // REPLAY WAIT
+  bit hold_wait;  // a test holds the DLL in replay wait
+
   always @(posedge clk) begin
-    tx_wait <= (int'($urandom_range(99)) < wait_pct);
+    tx_wait <= hold_wait || (int'($urandom_range(99)) < wait_pct);
   end
 
   // WATCHDOG
@@ -1080,9 +1079,26 @@ module tb_hnt_tx_arb;
       repeat (60) @(posedge clk);
       starts0 = starts_total;
       beats0  = beats_total;
+      // With waits on, the DLL holds every beat of the first step and lets one pass at a
+      // time until a beat with two starts has been held.
+      if (wait_pct != 0 && kind == 0) hold_wait <= 1'b1;
       if (kind == 4) send_fc(100, 2000, 3, 0, 100, 2000);
       else if (kind == 5) send_fc(100, 2000, 100, 0, 100, 3);
       else send_fc(100, 2000, 100, 0, 100, 2000);
+      if (wait_pct != 0 && kind == 0) begin
+        int n;
+        n = 0;
+        while (n < 100 && held_pairs == 0) begin
+          @(posedge clk);
+          if (tx_valid && tx_wait && tx_sop != 2'b11) begin
+            hold_wait <= 1'b0;
+            @(posedge clk);
+            hold_wait <= 1'b1;
+          end
+          n++;
+        end
+        hold_wait <= 1'b0;
+      end
       repeat (60) @(posedge clk);
       per_beat = real'(starts_total - starts0) / real'(beats_total - beats0);
       seen = pair_seen[first][second] + pair_seen[second][first];
@@ -1117,6 +1133,10 @@ module tb_hnt_tx_arb;
     posted_count = 0;
     first_sop_cycle = -1;
     drain_open = 1'b0;
+    held_pairs = 0;
+    hold_wait = 1'b0;
+    starts_total = 0;
+    beats_total = 0;
     fn_reset_seen = 1'b0;
     idle_seen = 1'b0;
     tx_wait = 1'b0;
