@@ -43,6 +43,35 @@ gold-nomatch meta
 gate-nomatch meta
 gold-nomatch err
 gate-nomatch err
+gold-nomatch form.cpl_beat_o
+gate-nomatch form.cpl_beat_o
+gold-nomatch form.cpl_meta_o
+gate-nomatch form.cpl_meta_o
+gold-nomatch form.err_o
+gate-nomatch form.err_o
+
+# The former's input ports only repeat the wrapper's inputs, and the data
+# merge is combinational, so they need no cut points. Each wide output is
+# proved as one partition instead of one per bit.
+gold-nomatch form.*_i
+gate-nomatch form.*_i
+gold-nomatch form.merged
+gate-nomatch form.merged
+gold-nomatch form.lower_raw
+gate-nomatch form.lower_raw
+gold-nomatch form.lower_rot
+gate-nomatch form.lower_rot
+gold-nomatch form.upper_raw
+gate-nomatch form.upper_raw
+gold-nomatch form.upper_rot
+gate-nomatch form.upper_rot
+gold-nomatch form.hdr
+gate-nomatch form.hdr
+
+[collect hnt_completer_form_qualified]
+group cpl_beat_o
+group cpl_meta_o
+group err_o
 
 [strategy sat]
 use sat
