@@ -15,7 +15,9 @@ Flow
 * Each testbench top is built once into ``build/coverage/<top>/`` with
   ``--binary --timing --assert --coverage-line --coverage-user`` and
   ``--x-assign unique --x-initial unique``, and compiled at ``-O0`` (see
-  the last section).
+  the last section). Each build uses two compiler jobs, and ``JOBS / 2``
+  builds run at once, the top-level testbench first. Tests then run
+  ``JOBS`` at a time.
 * Each test runs with ``+verilator+seed+N`` for its seed and
   ``+verilator+rand+reset+2``, so every register starts from a random value.
   Verilator draws its own random sequence, so a seed does not replay the
@@ -73,9 +75,16 @@ list and are not measured. They stand for the PDK's RAM macros.
 Results
 -------
 
-The last run merged 101 passing tests of 119. Two of the others are known
-issues and sixteen are listed below. Lines and branches are those
-left after the exclusions.
+``make coverage`` was run with ``JOBS=4`` at commit ``e41c7a6`` (main at
+``4001aaf`` with this flow's cover points and the mutant table). It took
+48 minutes of wall time (2,875 s) on a machine shared with other builds, whose
+load average stood between 43 and 50 on 8 cores throughout, so the figure is an
+upper bound. The build of the top-level testbench took most of it.
+
+It merged 138 passing tests of 142. The four others fail under Verilator only
+and are listed under Known gaps. None of them is in the known-issues list, so
+the target ends in an error although both figures are above 90 %. Lines and
+branches are those left after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -88,86 +97,84 @@ left after the exclusions.
    * - ``common``
      - 53 / 53
      - 100.0
-     - 237 / 238
-     - 99.6
+     - 205 / 208
+     - 98.6
    * - ``hnt_append``
      - 56 / 56
      - 100.0
      - 52 / 52
      - 100.0
    * - ``hnt_cfg_ctl``
-     - 61 / 61
+     - 63 / 63
      - 100.0
      - 18 / 18
      - 100.0
    * - ``hnt_completer``
-     - 359 / 359
+     - 421 / 421
      - 100.0
-     - 102 / 102
+     - 142 / 142
      - 100.0
    * - ``hnt_msg_err``
-     - 132 / 132
-     - 100.0
-     - 46 / 46
+     - 138 / 145
+     - 95.2
+     - 42 / 42
      - 100.0
    * - ``hnt_rx_fc``
-     - 315 / 315
+     - 353 / 353
      - 100.0
-     - 114 / 114
+     - 124 / 124
      - 100.0
    * - ``hnt_rx_parse``
      - 289 / 289
      - 100.0
-     - 108 / 110
-     - 98.2
+     - 110 / 110
+     - 100.0
    * - ``hnt_tag_cpl``
-     - 756 / 765
+     - 764 / 767
+     - 99.6
+     - 247 / 250
      - 98.8
-     - 234 / 242
-     - 96.7
    * - ``hnt_top``
+     - 24 / 24
+     - 100.0
      - 16 / 16
      - 100.0
-     - 12 / 12
-     - 100.0
    * - ``hnt_tx_arb``
-     - 415 / 418
-     - 99.3
-     - 233 / 254
-     - 91.7
-   * - ``hnt_tx_req``
-     - 332 / 332
+     - 664 / 664
      - 100.0
-     - 90 / 90
+     - 366 / 388
+     - 94.3
+   * - ``hnt_tx_req``
+     - 396 / 396
+     - 100.0
+     - 106 / 106
      - 100.0
    * - Total
-     - 2,784 / 2,796
-     - 99.6
-     - 1,246 / 1,278
-     - 97.5
+     - 3,221 / 3,231
+     - 99.7
+     - 1,428 / 1,456
+     - 98.1
 
 The least covered files are these:
 
-* ``hnt_tx_arb_drr.sv`` (41 of 44 lines, 17 of 22 branches). The round in
-  which every candidate is still short after its quantum is never taken, and
-  neither is the reset of a deficit for a class that went idle. A test with
-  large TLPs in every class at once, so that no class reaches its size within
-  one quantum, would hit both.
-* ``hnt_cpl_log.sv`` (79 of 84 lines). The read of a line that is being
-  written in the same cycle is never chosen. A completion that fills a line
-  while the reader asks for that line would hit it, which needs a single tag
-  with a slow read-data ready.
-* ``hnt_tag_table.sv`` (152 of 156 lines, 93 of 100 branches). Four
-  encodings of ``cpl_timeout_range`` (25 us, 10 ms, 150 ms and 2.5 s) are
-  never selected. A configuration test that steps the field through every
-  encoding would hit them.
+* ``hnt_msg_err.sv`` (138 of 145 lines). The ``default`` arms of the kind
+  rotation and of the ready-flag select are never taken, because the kind
+  holds one of its three legal values. They keep every index in range and
+  cannot be reached from the ports.
+* ``hnt_tag_table.sv`` (160 of 163 lines, 101 of 104 branches). Three
+  encodings of ``cpl_timeout_range`` (25 us, 10 ms and 150 ms) are never
+  selected. A configuration test that steps the field through every encoding
+  would hit them.
 * ``hnt_tx_arb_queue.sv`` holds most of the missed branches of
   ``hnt_tx_arb``. Several are the drop arms on function reset, which a queue
   can take only with the matching ``DropAll`` value, so they cannot be hit in
   the other parameterizations. The exclusion list selects lines, not
   parameterizations, so these arms are still counted as missed.
-* ``hnt_fifo.sv`` misses one branch, the pointer wrap of one 40-entry
-  FIFO that never fills.
+* ``hnt_tx_arb_drr.sv`` misses two arms: the deficit of a passed class that
+  went idle while positive, and a second TLP of a class that the first choice
+  passed over.
+* ``hnt_fifo.sv`` and ``hnt_skid.sv`` miss one and two branches of their
+  pointer and hold logic in the instances that never fill.
 
 Cover points
 ------------
@@ -179,7 +186,11 @@ It watches headers on both DLL ports, so it needs no internal signal.
 
 An outstanding read is a Memory Read TLP sent and not yet ended by its last
 completion. A completion is the last one when its Byte Count fits in its own
-payload or when it carries no data. FLR and link down clear the counts.
+payload or when it carries no data. An open write is a DMA write request
+accepted and not yet answered by a done response with its id. The size of
+each open id is kept, so that open 4 KB writes (at least 4,096 bytes) and open
+16-byte writes (completion-queue entries) are counted apart. FLR and link down
+clear the counts.
 
 .. list-table::
    :header-rows: 1
@@ -189,66 +200,68 @@ payload or when it carries no data. FLR and link down clear the counts.
      - Hits
    * - ``rx_two_starts``
      - Two TLPs start in one receive beat.
-     - 500
+     - 632
    * - ``rx_two_cpl_starts``
      - Two completions start in one receive beat.
-     - 20
-   * - ``rx_discard_then_start``
-     - A nullified TLP ends in lane 0 of the beat where the next TLP starts.
-     - 508
+     - 71
    * - ``tx_end_then_start``
      - A transmitted TLP ends in lane 0 and the next starts in lane 1.
-     - 1,128
+     - 7,495
    * - ``tx_wait_on_end``
      - ``tx_wait`` holds a beat that ends a TLP.
-     - 15,724
+     - 13,361
    * - ``tx_ur_completion``
      - A UR completion is sent.
-     - 35
+     - 54
    * - ``err_malformed`` to ``err_fc_protocol``
      - Each of the eight bits of ``err_event`` pulses.
-     - 1 to 82 each
+     - 1 to 105 each
    * - ``cfg_mps_change_busy``
      - An MPS change is acknowledged while a DMA write is open.
-     - 3
+     - 6
    * - ``cfg_mrrs_change_busy``
      - An MRRS change is acknowledged while a read is outstanding.
-     - 3
+     - 6
    * - ``cfg_rcb_change_busy``
      - An RCB change is acknowledged while a read is outstanding.
-     - 7
+     - 6
    * - ``cfg_bme_clear_busy``
      - ``bme`` is cleared while DMA traffic is open.
-     - 3
+     - 11
    * - ``flr_busy``
      - FLR is acknowledged while DMA traffic is open.
-     - 6
+     - 8
    * - ``link_down_busy``
      - The link goes down while DMA traffic is open.
-     - 2
+     - 3
    * - ``dma_write_aborted``
      - A write done response has ``aborted`` set.
-     - 4
+     - 70
    * - ``dma_read_error_beat``
      - A read-data beat with ``err`` is taken.
-     - 8
+     - 7,992
    * - ``corner_ur_wait``
      - ``tx_wait`` holds a beat that ends a maximum-size write and starts a
        UR completion.
-     - 10
+     - 11
    * - ``corner_mps_512_to_128``
-     - MPS is lowered from 512 to 128 bytes while a DMA write is open.
+     - MPS is lowered from 512 to 128 bytes while a 4 KB DMA write is open.
      - 2
+   * - ``corner_discard_then_start``
+     - A nullified TLP ends in lane 0 of the beat where the next TLP starts.
+     - 457
    * - ``corner_flr_200_tags``
      - FLR is acknowledged with at least 200 reads outstanding.
-     - 2
+     - 3
    * - ``corner_msix_behind_cq``
-     - A 4-byte DMA write is accepted behind writes not yet done.
-     - 303
+     - A 4-byte DMA write (an MSI-X message) is accepted while a 16-byte write
+       (a completion-queue entry) is open.
+     - 485
 
-The transmit side never starts two TLPs in one beat. The arbiter starts a TLP
-in lane 1 only behind a TLP that began in an earlier beat, so there is no cover
-point for two transmit starts.
+The five corner cases of the requirements are the ``corner_`` points, and
+the report prints the hits of each. There is no cover point yet for two TLP
+starts in one transmit beat, which the arbiter now sends. The unit tests of
+the arbiter check that case themselves (``tx_arb_pairs_1`` and ``_2``).
 
 The receive parser's unit testbench also keeps its own goals (every route,
 kind and error, straddled and nullified starts, digests, bad lengths) and
@@ -257,23 +270,25 @@ fails when one is missed, so those goals are covered whenever it passes.
 Known gaps
 ----------
 
-* Sixteen tests fail under Verilator and are not merged. Eleven of them pass
-  in the simulator: ``msg_err_random_1`` and ``_2`` (message port not ready
-  in the first cycle after reset), the five ``rx_parse`` tests (advisory bit of
-  an Unexpected Completion event), ``tag_cpl_dr1``, ``tag_cpl_dr2``,
-  ``tag_cpl_errors`` and ``tag_cpl_random_faults`` (an error header reported
-  as different from an equal expected value), ``tx_arb_reset_2`` and
-  ``err_each_case`` (header log of a posted BAR miss). These are differences
-  between the two simulators, or stimulus that only Verilator's random
-  sequence reaches, and each needs a look by the owner of the testbench.
-  ``reconfig_latency`` and its ample-credit variant also fail in the
-  simulator. ``err_messages`` was not compared.
+* Four tests fail under Verilator and are not merged. Each passes in the
+  simulator in ``make test``:
+
+  - ``tx_arb_pairs_2``: the testbench's own goal "a beat with two starts
+    meets ``tx_wait``" is not reached with Verilator's random sequence.
+  - ``dr2_log_full``: "16-byte read sent 10 cycles after its request, log
+    full and nothing delivered", on the new per-line completion log.
+  - ``err_each_case`` and ``err_messages``: the expected header log of a
+    posted BAR miss is taken from another TLP by the testbench under
+    Verilator. The logged header is the BAR-miss write.
+
+  The sixteen failures of the earlier run (``msg_err``, ``rx_parse``,
+  ``tag_cpl``, ``tx_arb_reset_2`` and ``err_*`` tests) are down to the last
+  two of these. The others pass now, after fixes to their testbenches.
 * The target stays red while any of these failures stands, even though the
   figures are above 90 %.
-* The last run took 15 minutes of wall time on a heavily loaded machine. Most
-  of it is the build of the top-level testbench. Builds use ``-O0`` because the
-  testbench tasks are inlined into one coroutine per ``initial`` block, and at
-  the default optimization the receive buffer's unit testbench alone took
-  15 minutes to compile.
+* ``make coverage`` is not part of ``make ci``. Its measured 48 minutes alone
+  are three times the 15 minutes that CI aims at. Builds use ``-O0`` because
+  the testbench tasks are inlined into one coroutine per ``initial`` block
+  (one file of 16 MB of C++ for the top-level testbench).
 * Line coverage does not see continuous assignments, so logic written as
   ``assign`` is judged only through the branches of its ``?:`` operators.
