@@ -23,7 +23,7 @@ include tools/gatesim.mk
 
 all: ci
 
-ci: lint elab formal test
+ci: lint elab formal mutants test
 
 # LINT
 lint:
