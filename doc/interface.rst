@@ -118,7 +118,8 @@ transfers once. Link down is the one exception. From the cycle after
 ``fc_link_up`` falls, a held beat drops every TLP start it carries (``tx_sop``
 and ``tx_eop`` of that lane and of the lanes after it go low, with their data
 and ``tx_eop_dw`` zero), while the part of a TLP already partly sent is kept and
-finished. A TLP whose start beat has not transferred is never sent. The credits of the TLPs of one beat are counted in lane order,
+finished. A TLP whose start beat has not transferred is never sent. When no
+lane of the held beat is left, ``tx_valid`` falls. The credits of the TLPs of one beat are counted in lane order,
 so the TLP in lane 1 is sent only if its credits are left after the TLP in
 lane 0.
 
@@ -423,7 +424,9 @@ apply, so a later write TLP with Relaxed Ordering set may still pass the
 message. The message waits for the write TLPs ahead of it, so ``msg_tx_ready``
 stays low meanwhile, and a write TLP queued after it waits for the message.
 ERR_COR, ERR_NONFATAL and ERR_FATAL messages, which the block forms itself,
-have no order against DMA writes or application messages.
+have no order against DMA writes or application messages. A write TLP dropped
+by a Bus Master Enable abort counts as queued for the order of later reads and
+messages, so they never wait for it.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -471,8 +474,8 @@ Read data
 ~~~~~~~~~
 
 The host's completions are checked against the outstanding read before any of
-their data is used: Requester ID (the one the read TLP carried), Tag, TC, attributes, Lower Address equal to
-the next expected address, Byte Count equal to the bytes still expected and
+their data is used: Requester ID and attributes (the ones the read TLP
+carried), Tag, TC, Lower Address equal to the next expected address, Byte Count equal to the bytes still expected and
 Length within them. A completion other than the last of its read TLP must end
 on a 64-byte boundary of the host address (the RCB is 64 or 128). A completion
 that breaks this split rule fails the checks, so it is dropped as an
@@ -483,6 +486,11 @@ Read data of a completion is delivered only after every posted request that
 arrived before it has been handed to the target, unless the completion has
 Relaxed Ordering set. The DMA read-data ready must never depend on the progress
 of another stream.
+
+A read that fails by UR or CA status, and an aborted read, keep their tag
+until their last beat is accepted on the read-data port, like every other
+read, and are not quarantined. An aborted read reserves no log space and
+delivers one beat per 64-byte chunk of its range, up to 1,025 beats.
 
 The 32 KB completion log holds 512 lines of 64 bytes and limits outstanding
 reads. A read TLP reserves one line for each 64-byte aligned chunk of host
@@ -607,8 +615,10 @@ holds back accepted write data delays the acknowledge by as long.
        the application still supplies all its data beats, which the block
        accepts and discards before data of any later request. An aborted read
        delivers all its beats, with ``err`` on the beats of TLPs never sent
-       and on the last. Requests accepted while ``bme`` is low are aborted in
-       the same way. Queued TLPs are sent before the acknowledge. Outstanding
+       and on the last. Every request not yet split when ``bme`` clears,
+       and every request accepted while it is low, is aborted in the same
+       way when it reaches the split, even if ``bme`` has been set again by
+       then. Queued TLPs are sent before the acknowledge. Outstanding
        reads still receive their completions.
    * - ``mse``, ``bar``
      - The next received TLP.
