@@ -361,24 +361,28 @@ into a bank that has a free line and that the reader will not read in the
 next cycle, and the bank write itself takes place in that next cycle from
 registers. Each bank keeps a bitmap of its free lines and a registered pick of
 the lowest free one, so a line is taken without a search. The choice of banks
-looks at no tag state. The tag state is looked up with the drain, and a
-cycle later the store links each line into its tag's chain in address order
-(first line per tag, next line per line, count per tag), or gives it back to
-its bank when its read had failed or ended. A tag is not granted again while
+looks at no tag state. The tag state is looked up with the drain. A cycle
+later the store gives each line back to its bank when its read had failed or
+ended, and otherwise works out its link into the tag's chain in address
+order, which it writes in the cycle after (first line per tag, next line per
+line, and the count per tag that the reader sees). A tag is not granted again while
 a line of it waits in the buffer or to be chained, so a line is never chained
 into a later read of the same tag.
 
 The reader starts a tag only when all its lines are chained, or when it has
 failed, and then follows the chain, one line per beat, so beat k of a read is
 the k-th line of the tag and needs no realignment. A beat command waits one
-cycle in a command stage before it issues, so the bank of the next read is
-known from registers. When the output queue may be full, that bank is not
-held back from writes, and a read that meets a write waits a cycle. A line is
+cycle in a command stage before it issues, so the banks that the issue stage
+may read in the next cycle (those of the command stage and of the issue
+stage) are known from registers and held back from writes. When the output
+queue may be full they are not held back, and a read that meets a write
+waits a cycle. A line is
 freed to its bank when its read is issued, because the beat then lives in the
 output queue, and reaches its bitmap a cycle later. A failed tag delivers
-error beats, reading and freeing the lines it has. It starts at least two
-cycles after its failure shows, so a line drained just before the failure
-is chained before the reader counts the tag's lines. A read that fails by a
+error beats, reading and freeing the lines it has. Its first beat reads the
+tag's line count at least three cycles after the failure shows, and a line
+drained just before the failure is counted two cycles after its drain, so
+the count the reader sees is final. A read that fails by a
 mismatch, poisoned data, a malformed part or a completion before it was sent
 is quarantined like a timed-out one, because later parts of it may still
 arrive. UR or CA status and aborted placeholders free the tag at

@@ -147,9 +147,11 @@ Writing the model forced these decisions:
   not granted while a line of it waits in the buffer or to be chained.
 * A read may fail between the drain of its line and the chaining, and still
   get the line. The reader must not start a failed read while a line of it
-  waits to be chained. The RTL meets this by timing, since a failed read
-  starts at least two cycles after its failure shows and a line is chained
-  in the cycle after its drain.
+  waits to be chained. The RTL meets this by timing, since the reader counts
+  a failed read's lines at least three cycles after its failure shows and a
+  line is counted two cycles after its drain. The model chains a line in one
+  step, where the RTL works the link out in one cycle and writes it in the
+  next.
 * A line of a read that has ended borrows a free line for one step. Every
   line in the buffer still finds a free line, because a failed read keeps its
   reservation until delivered and an ended read's reservation is free or

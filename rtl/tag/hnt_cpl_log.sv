@@ -130,17 +130,16 @@ module hnt_cpl_log
     end
   end
 
-  // The bank that e1 reads in the next cycle for sure, counting no beat
-  // leaving the output queue in this cycle
+  // Banks that e1 may read in the next cycle, taken from registers alone:
+  // the line e1 holds and the line e0 holds, while the output queue has room
+  // for both. A read outside them that meets a write waits a cycle.
   always_comb begin
-    logic             next_read;
-    logic [BankW-1:0] next_bank;
-    logic             sure;
-    sure      = (32'(out_count) + 32'(e2_valid_q) + 32'(issue)) < OutDepth;
-    next_read = sure && (e1_load ? e0_read_q : (e1_valid_q && !issue && e1_read_q));
-    next_bank = e1_load ? e0_line_q[BankW-1:0] : e1_line_q[BankW-1:0];
+    logic sure;
+    sure = (32'(out_count) + 32'(e2_valid_q) + 32'(1)) < OutDepth;
     for (int b = 0; b < Banks; b++) begin
-      rd_busy_next_o[b] = next_read && next_bank == BankW'(b);
+      rd_busy_next_o[b] = sure &&
+          ((e1_valid_q && e1_read_q && e1_line_q[BankW-1:0] == BankW'(b)) ||
+           (e0_valid_q && e0_read_q && e0_line_q[BankW-1:0] == BankW'(b)));
     end
   end
 

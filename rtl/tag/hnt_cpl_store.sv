@@ -304,13 +304,21 @@ module hnt_cpl_store
   // in host address order, so the n-th line chained holds the n-th 64-byte
   // chunk of its read. The tag state is looked up at the drain. A read that
   // fails in between may still get the line, which is safe because the
-  // reader starts a failed read at least two cycles after its failure shows.
+  // reader counts a failed read's lines at least three cycles after its
+  // failure shows, and the count includes such a line two cycles after the
+  // drain.
   logic   [DrainMax-1:0]             ch_keep_q;
   logic   [DrainMax-1:0]             ch_valid_q;
   entry_t [DrainMax-1:0]             ch_entry_q;
   logic   [DrainMax-1:0][LineAw-1:0] ch_line_q;
   logic   [DrainMax-1:0]             keep;
   logic   [ NumTags-1:0][LineAw-1:0] last_q;
+  logic   [ NumTags-1:0]             has_line_q;
+  logic   [DrainMax-1:0]             c2_valid_q;
+  logic   [DrainMax-1:0]             c2_first_q;
+  tag_t   [DrainMax-1:0]             c2_tag_q;
+  logic   [DrainMax-1:0][LineAw-1:0] c2_line_q;
+  logic   [DrainMax-1:0][LineAw-1:0] c2_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,7 +356,8 @@ module hnt_cpl_store
       end
     end
     for (int k = 0; k < DrainMax; k++) begin
-      if (ch_valid_q[k] && ch_entry_q[k].tag == query_tag_i) begin
+      if ((ch_valid_q[k] && ch_entry_q[k].tag == query_tag_i) ||
+          (c2_valid_q[k] && c2_tag_q[k] == query_tag_i)) begin
         query_held_o = 1'b1;
       end
     end
@@ -366,21 +375,64 @@ module hnt_cpl_store
     back_line_q <= ch_line_q;
   end
 
+  // The link of each kept line is worked out here and written in the next
+  // cycle, which keeps the lookup of the tag's last line off the decode of
+  // the link. The count that the reader sees moves with the links.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      has_line_q <= '0;
+      c2_valid_q <= '0;
+    end else begin
+      c2_valid_q <= keep;
+      for (int k = 0; k < DrainMax; k++) begin
+        if (keep[k]) begin
+          has_line_q[ch_entry_q[k].tag] <= 1'b1;
+        end
+      end
+      if (alloc_i) begin
+        has_line_q[alloc_tag_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < DrainMax; k++) begin
+      logic              chained;
+      logic [LineAw-1:0] prev_line;
+      chained   = 1'b0;
+      prev_line = last_q[ch_entry_q[k].tag];
+      for (int j = 0; j < k; j++) begin
+        if (keep[j] && ch_entry_q[j].tag == ch_entry_q[k].tag) begin
+          chained   = 1'b1;
+          prev_line = ch_line_q[j];
+        end
+      end
+      c2_first_q[k] <= !chained && !has_line_q[ch_entry_q[k].tag];
+      c2_prev_q[k]  <= prev_line;
+      c2_tag_q[k]   <= ch_entry_q[k].tag;
+      c2_line_q[k]  <= ch_line_q[k];
+      if (keep[k]) begin
+        last_q[ch_entry_q[k].tag] <= ch_line_q[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       linked_o <= '0;
     end else begin
       // the last line of a tag in the group writes the count of them all
       for (int k = 0; k < DrainMax; k++) begin
-        if (keep[k]) begin
+        if (c2_valid_q[k]) begin
           logic [CountW-1:0] lines;
           lines = CountW'(1);
           for (int j = 0; j < k; j++) begin
-            if (keep[j] && ch_entry_q[j].tag == ch_entry_q[k].tag) begin
+            if (c2_valid_q[j] && c2_tag_q[j] == c2_tag_q[k]) begin
               lines = lines + 1'b1;
             end
           end
-          linked_o[ch_entry_q[k].tag] <= linked_o[ch_entry_q[k].tag] + lines;
+          linked_o[c2_tag_q[k]] <= linked_o[c2_tag_q[k]] + lines;
         end
       end
       if (alloc_i) begin
@@ -391,26 +443,16 @@ module hnt_cpl_store
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < DrainMax; k++) begin
-      if (keep[k]) begin
-        logic              chained;
-        logic [LineAw-1:0] prev_line;
-        chained   = 1'b0;
-        prev_line = last_q[ch_entry_q[k].tag];
-        for (int j = 0; j < k; j++) begin
-          if (keep[j] && ch_entry_q[j].tag == ch_entry_q[k].tag) begin
-            chained   = 1'b1;
-            prev_line = ch_line_q[j];
-          end
-        end
-        last_q[ch_entry_q[k].tag] <= ch_line_q[k];
-        if (!chained && linked_o[ch_entry_q[k].tag] == '0) begin
-          first_o[ch_entry_q[k].tag] <= ch_line_q[k];
+      if (c2_valid_q[k]) begin
+        if (c2_first_q[k]) begin
+          first_o[c2_tag_q[k]] <= c2_line_q[k];
         end else begin
-          next_o[prev_line] <= ch_line_q[k];
+          next_o[c2_prev_q[k]] <= c2_line_q[k];
         end
       end
     end
   end
+
 
   // ASSERTIONS
 `ifndef SYNTHESIS
