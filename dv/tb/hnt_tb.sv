@@ -2909,23 +2909,28 @@ module hnt_tb;
         "flr": churn_flr();
         "link": churn_link(chance(40));
         "bogus_fc": begin
-          int unsigned finite[$];
-          if (tx_init.ph != 0) finite.push_back(0);
-          if (tx_init.pd != 0) finite.push_back(1);
-          if (tx_init.nph != 0) finite.push_back(2);
-          if (tx_init.npd != 0) finite.push_back(3);
-          if (tx_init.cplh != 0) finite.push_back(4);
-          if (tx_init.cpld != 0) finite.push_back(5);
-          if (finite.size() != 0) begin
-            bogus_kind = finite[$urandom_range(finite.size() - 1, 0)];
-            rm.err_expected[ErrFcProtocol]++;
-            while (bogus_kind >= 0) @(posedge clk);
-            repeat (20) @(posedge clk);
-            if (rm.err_seen[ErrFcProtocol] != rm.err_expected[ErrFcProtocol])
-              tb_fail($sformatf("%0d Flow Control Protocol Errors after %0d limit-breaking updates",
-                                rm.err_seen[ErrFcProtocol], rm.err_expected[ErrFcProtocol]));
-            rm.n_misc++;
-          end
+          int unsigned kind;
+          bit infinite;
+
+          // A type advertised infinite ignores the update without an error
+          kind = $urandom_range(5, 0);
+          case (kind)
+            0: infinite = tx_init.ph == 0;
+            1: infinite = tx_init.pd == 0;
+            2: infinite = tx_init.nph == 0;
+            3: infinite = tx_init.npd == 0;
+            4: infinite = tx_init.cplh == 0;
+            default: infinite = tx_init.cpld == 0;
+          endcase
+          bogus_kind = kind;
+          if (!infinite) rm.err_expected[ErrFcProtocol]++;
+          while (bogus_kind >= 0) @(posedge clk);
+          repeat (20) @(posedge clk);
+          if (rm.err_seen[ErrFcProtocol] != rm.err_expected[ErrFcProtocol])
+            tb_fail($sformatf("%0d Flow Control Protocol Errors after %0d limit-breaking updates (last of type %0d, %s)",
+                              rm.err_seen[ErrFcProtocol], rm.err_expected[ErrFcProtocol], kind,
+                              infinite ? "infinite" : "finite"));
+          rm.n_misc++;
         end
         "cpl_fail": if (err_settled(ErrPoisoned)) host_fail_mode = chance(50) ? 1 : 2;
         default: cfg_change(c, names[kind], lat);
