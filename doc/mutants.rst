@@ -73,7 +73,9 @@ of the 30 rows are data. The test of a row is the first test of its unit
 
 When a row leaves the table, ``draw.sh --add UNIT KIND`` appends one row of
 the same unit and kind, taking the next line of the same shuffled order that
-is not yet in the table.
+is not yet in the table. The ids of rows that left are kept in
+``dv/mutants/retired.txt`` with the reason, so that a new row never takes
+one of them.
 
 Table columns
 -------------
@@ -102,9 +104,10 @@ Running
 -------
 
 ``make mutants`` runs the rows of the units listed in
-``dv/mutants/enabled_units.txt``, which now lists every unit.
-``make mutants-all`` runs every row. ``dv/mutants/run.sh`` does the work,
-with as many rows at a time as the machine has cores (``JOBS``):
+``dv/mutants/enabled_units.txt``, which lists every unit, and is part of
+``make ci``. ``make mutants-all`` runs every row. ``dv/mutants/run.sh`` does
+the work, with as many rows at a time as the machine has cores (``JOBS``),
+and each proof with four solver jobs (``PROOF_JOBS``):
 
 #. Every test named by a selected row is first run on an unchanged copy. A
    test that fails there kills nothing, so its rows are reported as
@@ -178,14 +181,58 @@ proof sees the flag that guards the line. Every partition is proved by
 induction (depth 5), with PDR as a fallback. The proof takes about two
 minutes on 8 cores.
 
+The script ``dv/mutants/m31.eqy`` compares ``hnt_completer_form`` with its
+mutated copy, in which ``tlp_left_q`` resets to ones. The count is loaded at
+the start beat of every completion TLP and read only while a TLP is open
+(``in_tlp_q``), so the fault should never reach a beat that is taken. Both
+sides are wrapped in ``hnt_completer_form_qualified``
+(``dv/mutants/hnt_completer_form_qualified.sv``) and flattened, and the
+wrapper's outputs are compared. The outputs are qualified as their consumers
+read them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Compared
+   * - ``cpl_beat_o``, ``cpl_meta_o``
+     - only while ``cpl_valid_o`` is high, as the Cpl queue takes them
+   * - ``err_o``
+     - ``valid`` in every cycle, the other fields only while ``valid`` is
+       high
+   * - ``cpl_valid_o``, ``cpl_abort_o``, ``head_pop_o``, ``window_pop_o``,
+       ``cfg_load_o``, ``idle_o``
+     - in every cycle
+
+The count, ``in_tlp_q``, ``sop`` and ``need_two_cont`` are left unmatched, so
+that the guard and every net that reads the count stay in one partition
+instead of being cut apart. The former's input ports and its combinational
+data merge are left unmatched too, and each wide output is one partition, so
+the proof has 120 partitions. Induction and PDR are used as for m17. Run
+alone with four jobs on the design of commit ``4001aaf`` it closed every
+partition by induction in 348 s of wall time (152 s of processor time) on a
+machine with a load average near 45.
+
+The script ``dv/mutants/m33.eqy`` compares ``hnt_msg_err`` with its mutated
+copy, with memories mapped to registers and the whole unit in one partition.
+
 Results
 -------
 
-The latest full run, ``make mutants`` with every unit enabled, ran on the RTL
-while timing fixes were still being made, so eight rows were found away from
-their drawn line. It gave 23 killed, 1 equivalent, 3 survived (two of them
-waived), 2 gone and 1 ambiguous, and it fails on m01 and m30. The run took
-about three minutes on 8 cores, most of it the m17 proof.
+The latest full run, ``make mutants`` with ``JOBS=4 PROOF_JOBS=2
+PROOF_TIMEOUT=2400`` at commit ``837259c`` (main at ``4001aaf`` with this
+table), passed. It gave 26 killed, 3 equivalent (m17, m31 and m33) and
+1 survived and waived (m05), with no row gone, ambiguous, timed out or
+undecided. Rows marked with a line were found there by their text, away from
+their drawn line.
+
+The run took 908 s of wall time on 8 cores shared with other builds, whose
+load average fell from about 40 to 16 during it. The three proofs set the
+time: m17 took 553 s, m31 337 s and m33 711 s, and every other row ended
+within 50 s. ``make ci`` runs the target with its defaults (as many rows at
+once as there are cores, four solver jobs per proof, a 600 s limit per proof).
+The earlier run on the same design with ``JOBS=2`` and the first form of the
+m31 proof took 2,018 s and ended on m31 at its limit.
 
 .. list-table::
    :header-rows: 1
@@ -204,35 +251,28 @@ about three minutes on 8 cores, most of it the m17 proof.
      - ``cfg_next_q   <= '0;``
      - ``cfg_next_q   <= '1;``
      - ``cfg_ctl_random_2``
-     - survived
+     - killed, at line 158
    * - m02
      - hnt_cfg_ctl
      - control
      - ``end else if (settled && all_adopted) begin``
      - ``end else if (settled || all_adopted) begin``
      - ``cfg_ctl_random_1``
-     - killed
+     - killed, at line 116
    * - m03
      - hnt_cfg_ctl
      - control
      - ``assign cfg_ack_o    = (state_q == StAck);``
      - ``assign cfg_ack_o    = (state_q != StAck);``
      - ``cfg_ctl_random_1``
-     - killed
-   * - m04
-     - hnt_msg_err
-     - data
-     - ``kind = kind - (KindW + 1)'(NumKinds);``
-     - ``kind = kind - (KindW - 1)'(NumKinds);``
-     - ``msg_err_random_1``
-     - killed
+     - killed, at line 172
    * - m05
      - hnt_msg_err
      - data
      - ``msg_beat_o        = '0;``
      - ``msg_beat_o        = '1;``
      - ``msg_err_random_1``
-     - survived (waived)
+     - survived (waived), at line 349
    * - m06
      - hnt_msg_err
      - control
@@ -282,13 +322,6 @@ about three minutes on 8 cores, most of it the m17 proof.
      - ``write_in          = '1;``
      - ``completer_random_1``
      - killed
-   * - m13
-     - hnt_completer
-     - data
-     - ``addr_q         <= {addr_q[LowAddrW-1:2] + split_dw[LowAddrW-3:0], 2'b00};``
-     - ``addr_q         <= {addr_q[LowAddrW-1:2] - split_dw[LowAddrW-3:0], 2'b00};``
-     - ``completer_random_1``
-     - gone
    * - m14
      - hnt_completer
      - control
@@ -303,27 +336,20 @@ about three minutes on 8 cores, most of it the m17 proof.
      - ``issue_valid_q <= 1'b1;``
      - ``completer_fn_reset_5``
      - killed
-   * - m16
-     - hnt_rx_fc
-     - data
-     - ``consume        = '0;``
-     - ``consume        = '1;``
-     - ``rx_fc_random_1``
-     - gone
    * - m17
      - hnt_rx_fc
      - data
      - ``kept_line_q  <= '0;``
      - ``kept_line_q  <= '1;``
      - ``rx_fc_random_1``
-     - equivalent
+     - equivalent, at line 269
    * - m18
      - hnt_rx_fc
      - control
      - ``line_b_data = (s1_src_b_q == SrcRam) ? line_t'(ram_rdata) : cap_b_q;``
      - ``line_b_data = (s1_src_b_q != SrcRam) ? line_t'(ram_rdata) : cap_b_q;``
      - ``rx_fc_random_1``
-     - killed
+     - killed, at line 333
    * - m19
      - hnt_rx_parse
      - data
@@ -351,92 +377,126 @@ about three minutes on 8 cores, most of it the m17 proof.
      - ``quar_o    <= '0;``
      - ``quar_o    <= '1;``
      - ``tag_cpl_reset_grant_late``
-     - killed
+     - killed, at line 224
    * - m23
      - hnt_tag_cpl
      - control
      - ``assign tick = (presc_q == '0);``
      - ``assign tick = (presc_q != '0);``
      - ``tag_cpl_timeout``
-     - killed
+     - killed, at line 96
    * - m24
      - hnt_tag_cpl
      - control
      - ``.in_valid_i (f1_valid_q && !fn_reset_i),``
      - ``.in_valid_i (f1_valid_q || !fn_reset_i),``
      - ``tag_cpl_random_1``
-     - killed
-   * - m25
-     - hnt_tx_arb
-     - data
-     - ``beat_data_o             = '0;``
-     - ``beat_data_o             = '1;``
-     - ``tx_arb_random_1``
-     - survived (waived)
+     - killed, at line 237
    * - m26
      - hnt_tx_arb
      - data
      - ``assign sent_behind = sent_q - chosen_mark_q;``
      - ``assign sent_behind = sent_q + chosen_mark_q;``
      - ``tx_arb_random_1``
-     - killed
+     - killed, at line 701
    * - m27
      - hnt_tx_arb
      - control
      - ``drop_now = 1'b0;``
      - ``drop_now = 1'b1;``
      - ``tx_arb_random_1``
-     - killed
+     - killed, at line 111
    * - m28
      - hnt_tx_req
      - data
      - ``assign to_bound   = size - (ChunkW'(s_off_q) & (size - 1'b1));``
      - ``assign to_bound   = size + (ChunkW'(s_off_q) & (size - 1'b1));``
      - ``tx_req_random_1``
-     - killed
+     - killed, at line 208
    * - m29
      - hnt_tx_req
      - data
      - ``assign len_dw  = TlpDwW'((span + (DmaLenW + 1)'(3)) >> 2);``
      - ``assign len_dw  = TlpDwW'((span - (DmaLenW + 1)'(3)) >> 2);``
      - ``tx_req_random_1``
-     - killed
+     - killed, at line 303
    * - m30
      - hnt_tx_req
      - control
      - ``if (start_tlp) begin``
      - ``if (!(start_tlp)) begin``
      - ``tx_req_random_1``
-     - ambiguous
+     - killed
+   * - m31
+     - hnt_completer
+     - data
+     - ``tlp_left_q     <= '0;``
+     - ``tlp_left_q     <= '1;``
+     - ``completer_random_1``
+     - equivalent, at line 272
+   * - m32
+     - hnt_rx_fc
+     - data
+     - ``taken_pick[pick] = '0;``
+     - ``taken_pick[pick] = '1;``
+     - ``rx_fc_random_1``
+     - killed, at line 108
+   * - m33
+     - hnt_msg_err
+     - data
+     - ``msg_meta_o.tlp_dw       = out_has_data_q ? (TlpDwW + 1)'(5) : (TlpDwW + 1)'(4);``
+     - ``msg_meta_o.tlp_dw       = out_has_data_q ? (TlpDwW - 1)'(5) : (TlpDwW + 1)'(4);``
+     - ``msg_err_random_1``
+     - equivalent
+   * - m35
+     - hnt_tx_arb
+     - data
+     - ``topped_after[c]     = deficit_q[c] + (Quantum[c] - deficit_t'(size_i[c]));``
+     - ``topped_after[c]     = deficit_q[c] - (Quantum[c] - deficit_t'(size_i[c]));``
+     - ``tx_arb_drr_shares_1``
+     - killed
+
 
 Open rows and waivers
 ---------------------
 
-* m01 (``hnt_cfg_ctl``, reset value of ``cfg_next_q``) survives. It was
-  killed by an assertion in ``cfg_ctl_random_2`` on an earlier version of
-  ``hnt_cfg_ctl.sv``, and that test no longer fails on it. It needs a
-  check of ``cfg_next_o`` in the first cycle after reset.
-* m30 (``hnt_tx_req``) is ambiguous. ``if (start_tlp) begin`` is no longer
-  on its drawn line and now stands on two lines of ``hnt_tx_req_wr.sv``, so
-  the runner cannot tell which one was drawn.
-* m13 (``hnt_completer``) and m16 (``hnt_rx_fc``) are gone, because their
-  lines were rewritten. Both should leave the table and be replaced with
-  ``draw.sh --add`` for the same unit and kind.
+* m31 (``hnt_completer``, reset value of ``tlp_left_q``) survives its test and
+  depends on the proof described above. Its first form, with every net of
+  the former matched by name, did not finish: one bit per partition gave 4,912
+  partitions, and the run stopped at the 1,800 s limit with 2,143 proved and
+  none failed. The present form cuts only at registers and the wide outputs,
+  which leaves 120 partitions.
+* m33 (``hnt_msg_err``) narrows the cast of the constant 5 to ``TlpDwW - 1``
+  bits, which still holds it, so the fault changes no logic. It survives its
+  test and has the proof ``dv/mutants/m33.eqy``, in which the whole unit is
+  one partition (the partition step crashed on this unit with one partition
+  per net, and needs the memories mapped to registers).
+* m35 (``hnt_tx_arb``, the deficit a chosen class keeps after a new quantum)
+  survives every test of ``dv/unit/tx_arb``, which check order, credit and
+  framing but not how the classes share the link. The class arbiter test
+  ``tx_arb_drr_shares_1`` (``dv/unit/tx_arb_drr``) keeps every class
+  saturated with random TLP sizes and checks that the DWs served per quantum
+  of any two classes differ by no more than one quantum and one maximum TLP
+  of each. It fails on the fault (classes differ by up to 500 quanta), so
+  the row names it.
 * m22 (``hnt_tag_cpl``, every tag quarantined at reset) is killed by
   ``tag_cpl_reset_grant_late``, which presents a tag request in the second
-  cycle after reset and requires the grant in that cycle.
-  ``tag_cpl_reset_grant`` asks for the same in the first cycle after reset,
-  as the interface specification requires of every port (section Resets). It
-  fails on the design because the registered pick of the next free tag is
-  empty during that cycle, so the grant comes one cycle late. It is a known
-  issue, and it is why the row names the later test.
+  cycle after reset and requires the grant in that cycle. The row keeps that
+  test although the first-cycle test ``tag_cpl_reset_grant`` now passes too.
 * m17 (``hnt_rx_fc``, reset value of ``kept_line_q``) is proved equivalent.
   As a check of the script, the same proof with ``kept_valid_q`` also reset
   to one was run once and failed on the partition of ``src_a``.
-* m05 (``hnt_msg_err``) and m25 (``hnt_tx_arb``) set the unused DWs of a
-  transmit beat to ones instead of zeros. The interface specification gives
-  the DWs after the end DW of a TLP no meaning and the DLL ignores them, so no
-  test can fail on them. Both are waived with that reason.
+* m05 (``hnt_msg_err``) sets the unused DWs of a transmit beat to ones instead
+  of zeros. The interface specification gives the DWs after the end DW of a
+  TLP no meaning and the DLL ignores them, so no test can fail on it. It is
+  waived with that reason. The second waiver, m25 in ``hnt_tx_arb`` for the
+  same reason, no longer applies, since its line is gone and the row left the
+  table.
+* m04, m13, m16, m25 and m34 left the table because their lines are gone, and
+  m31 to m33 and m35 were drawn in their place (``dv/mutants/retired.txt``).
+  m06, m07 and m30 had moved to lines whose text is repeated in their files,
+  so their line numbers were set to the moved line, found from the code
+  around the drawn line.
 
 Other limits of the method:
 
