@@ -210,14 +210,15 @@ another class:
   of another queue only if it is of another credit type, checked alone (so P
   and Msg heads never pair)
 * it is searched in round-robin order after the first class, the first class
-  last, among classes whose deficit stays positive after the first (same
-  class) or with one quantum added (other classes)
+  last, among classes whose deficit is positive with one quantum added (the
+  condition of a first choice), so the deficits and not the sizes gate it
 * its size is charged to its class deficit in the same cycle, on top of what
   the first choice leaves that class
 
 The second TLP behind every possible first class, and every deficit and
 credit headroom the pair can leave, is formed from registers in parallel with
-the first choice, which only selects. Both grants enter a four-entry grant
+the first choice, which only selects. The signs of the deficits that the
+choice reads are kept in flops beside them. Both grants enter a four-entry grant
 FIFO that takes and gives two per cycle and shifts toward its output, so the
 output stage reads the two oldest grants from flops.
 
@@ -225,20 +226,28 @@ Credits are checked with the modular rule reduced to short compares: a finite
 headroom never exceeds the outstanding maximum (127 headers, 2,047 data
 credits), so a head fits when the header headroom is not zero and its data
 credits (fewer than 1,024, as for a pair) are not above the data headroom.
+A new limit from the DLL is checked against the outstanding maximum in the
+cycle it reaches the arbiter and applied in the next, so its credits can be
+used one cycle later.
 
 The output stage packs TLPs at lane boundaries and drives a registered output
 with a skid, so ``tx_wait`` reaches one register only. A TLP that starts and
 ends in lane 0 is followed in lane 1 of the same beat by the next grant. The
 NP, Cpl and Msg queues keep their beat RAM twice, so two beats of one class
 can be read per cycle, and each queue shows its next two beats from two hold
-registers. The P queue reads one beat per cycle. Every read that starts is
+registers. The RAMs are read in every cycle, and the stream takes the data
+only in the cycle after it counted a read, because the take of the output
+stage comes too late for a read enable. The P queue reads one beat per cycle. Every read that starts is
 reported on ``rd_sent_*`` when its beat transfers, two per beat with slot 0
 the older. ``drain_mark_i`` marks the TLPs queued so far, and ``drain_done_o``
 rises when all of them have transferred. A link reset ends a drain at once.
 
 On ``fn_reset_i`` the P, NP and Msg queues drop every TLP not yet chosen,
 while a TLP already chosen (its credits consumed) is still sent. The Cpl queue
-keeps whole TLPs and drops a partly written one. On ``link_reset_i`` the
+keeps its TLPs and goes on taking beats, so the completer can finish a
+partly written completion during the reset. It drops a partly written TLP
+only on ``cpl_abort_i``, a one-cycle pulse from the completer with
+``cpl_valid`` low. On ``link_reset_i`` the
 credit limits clear at once, no new TLP is chosen, a TLP partly sent to the
 DLL is finished, and then every queue is emptied. ``hnt_top`` closes a receive
 TLP cut short by link down as nullified in lane 0, so every unit rolls it
@@ -291,9 +300,10 @@ started TLP still has its start beat short of the P queue and the next TLP to
 start ends at or past the mark, or no write is pending at all. While
 ``msg_wait`` is high, a TLP that ends at or past the mark does not start, so it
 reaches the P queue at least two cycles after the message enters the Msg
-queue. The arbiter numbers a P start beat before a message entering in the
-same cycle, which is why the release may come in the cycle of the last start
-beat ahead. The Msg queue keeps the room the message was taken with, because
+queue. Since the release is registered, the message also enters at least two
+cycles after the last start beat ahead of it, and the order does not depend on
+how the arbiter numbers starts that meet in one cycle. The Msg queue keeps the
+room the message was taken with, because
 only ``hnt_msg_err`` fills it. Error messages carry no mark and leave when
 the output register is free. With no write pending, an application message
 enters the Msg queue two cycles after it is taken.
@@ -335,13 +345,10 @@ Completion timers start at ``rd_sent_*``, which must come at least one cycle
 after the tag's grant, since the grant is recorded in the cycle after the
 handshake.
 
-Each tag keeps the Requester ID its read header was built with, and the check
-compares against it. The read engine forms a header with its adopted ID and
-withdraws a waiting request when a change is pending, so a request takes the
-``requester_id`` of ``cfg_next`` from the cycle it is first presented, and
-keeps it while it waits. A request first presented while a change is pending
-takes the ID of the cycle before, because the read engine may present a
-header built before the change in the first cycle of the change.
+Each tag keeps the Requester ID that its read TLP carries, which the read
+engine gives with the tag request (``requester_id`` of ``hnt_tag_req_t``),
+and the check compares each completion against it, so a change of the ID
+fails no outstanding read.
 ``tags_pending_o`` counts live tags (the transactions-pending status), while
 ``tags_busy_o`` also counts tags in quarantine and holds the receive MPS limit
 for completions.
@@ -357,29 +364,38 @@ completions, so up to four lines leave in one cycle.
 Lines wait in a 16-entry write buffer (``hnt_cpl_store``) until their
 completion ends, and a nullified or malformed completion rewinds the buffer
 to drop them. Final lines leave the buffer in order, up to four a cycle, each
-into a bank that has a free line and is not read in that cycle. Each bank
-keeps a bitmap of its free lines and a registered pick of the lowest free one,
-so a line is taken without a search. The store links the lines of a tag into
-a chain in address order (first line per tag, next line per line, count per
-tag). A line whose read has failed or whose tag was granted again (a use bit
-per tag) is dropped instead of written.
+into a bank that has a free line and that the reader will not read in the
+next cycle, and the bank write itself takes place in that next cycle from
+registers. Each bank keeps a bitmap of its free lines and a registered pick of
+the lowest free one, so a line is taken without a search. The choice of banks
+looks at no tag state. The tag state is looked up with the drain, and a
+cycle later the store links each line into its tag's chain in address order
+(first line per tag, next line per line, count per tag), or gives it back to
+its bank when its read had failed or ended. A tag is not granted again while
+a line of it waits in the buffer or to be chained, so a line is never chained
+into a later read of the same tag.
 
 The reader starts a tag only when all its lines are chained, or when it has
 failed, and then follows the chain, one line per beat, so beat k of a read is
-the k-th line of the tag and needs no realignment. A line is freed to its bank
-when its read is issued, because the beat then lives in the output queue. A
-failed tag delivers error beats, reading and freeing the lines it has. A read
-that fails by a mismatch, poisoned data, a malformed part or a completion
-before it was sent is quarantined like a timed-out one, because later parts of
-it may still arrive. UR or CA status and aborted placeholders free the tag at
+the k-th line of the tag and needs no realignment. A beat command waits one
+cycle in a command stage before it issues, so the bank of the next read is
+known from registers. When the output queue may be full, that bank is not
+held back from writes, and a read that meets a write waits a cycle. A line is
+freed to its bank when its read is issued, because the beat then lives in the
+output queue, and reaches its bitmap a cycle later. A failed tag delivers
+error beats, reading and freeing the lines it has. It starts at least two
+cycles after its failure shows, so a line drained just before the failure
+is chained before the reader counts the tag's lines. A read that fails by a
+mismatch, poisoned data, a malformed part or a completion before it was sent
+is quarantined like a timed-out one, because later parts of it may still
+arrive. UR or CA status and aborted placeholders free the tag at
 once. A tag and its reservation are freed when the read's last beat is
 accepted on the read-data port.
 
 The buffer depth and the drain of four lines a cycle are not proved to
 suffice. Overflow needs more than four line writes a cycle for several
 cycles while the free lines sit in fewer than four banks, and an assertion
-flags it.
-Error events leave on the lane where the completion ends.
+flags it. Error events leave on the lane where the completion ends.
 
 Configuration control
 ---------------------

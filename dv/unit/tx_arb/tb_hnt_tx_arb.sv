@@ -40,6 +40,7 @@ module tb_hnt_tx_arb;
   logic                            rst_n;
   logic                            fn_reset;
   logic                            link_reset;
+  logic                            cpl_abort;
   logic         [Classes-1:0]      in_valid;
   logic         [Classes-1:0]      in_ready;
   hnt_tx_beat_t [Classes-1:0]      in_beat;
@@ -64,6 +65,7 @@ module tb_hnt_tx_arb;
       .rst_n           (rst_n),
       .fn_reset_i      (fn_reset),
       .link_reset_i    (link_reset),
+      .cpl_abort_i     (cpl_abort),
       .p_valid_i       (in_valid[ClsP]),
       .p_ready_o       (in_ready[ClsP]),
       .p_beat_i        (in_beat[ClsP]),
@@ -163,6 +165,7 @@ module tb_hnt_tx_arb;
   // PRODUCERS
   Tlp driving[Classes];
   int beat_index[Classes];
+  bit producer_reset_q;  // function reset seen at the last edge
 
   function automatic hnt_tx_beat_t beat_of(Tlp t, int k);
     hnt_tx_beat_t b;
@@ -193,6 +196,8 @@ module tb_hnt_tx_arb;
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= '0;
+      cpl_abort <= 1'b0;
+      producer_reset_q = 1'b0;
       for (int c = 0; c < Classes; c++) driving[c] = null;
     end else begin
       // handshakes of this edge, posted numbered P first
@@ -219,8 +224,19 @@ module tb_hnt_tx_arb;
       end
 
       // next beats
+      cpl_abort <= 1'b0;
       for (int c = 0; c < Classes; c++) begin
-        if (fn_reset || link_reset) begin
+        // At a function reset the completion being written is finished, or at times
+        // abandoned with an abort pulse, as the completer does for a cancelled request.
+        if (c == ClsCpl && fn_reset && !link_reset && !producer_reset_q && driving[c] != null
+            && beat_index[c] != 0 && $urandom_range(1) == 0) begin
+          in_valid[c] <= 1'b0;
+          cpl_abort <= 1'b1;
+          driving[c].must_drop = 1'b1;
+          driving[c].droppable = 1'b1;
+          if (trace) $display("[%0d] TLP %0d aborted", cycle, driving[c].id);
+          driving[c] = null;
+        end else if (link_reset || (fn_reset && c != ClsCpl)) begin
           in_valid[c] <= 1'b0;
           if (driving[c] != null && beat_index[c] != 0) begin
             driving[c].must_drop = 1'b1;
@@ -244,6 +260,7 @@ module tb_hnt_tx_arb;
           end
         end
       end
+      producer_reset_q = fn_reset;
     end
   end
 
@@ -585,10 +602,6 @@ module tb_hnt_tx_arb;
           t = pending[c][i];
           if (t.started) continue;
           if (c != ClsCpl) t.droppable = 1'b1;
-          else if (!t.whole) begin
-            t.droppable = 1'b1;
-            t.must_drop = 1'b1;
-          end
         end
       end
     end
@@ -637,9 +650,6 @@ module tb_hnt_tx_arb;
       end
       // a link reset abandons the drain, so done may rise before the open TLP ends
       drain_open = 1'b0;
-    held_pairs = 0;
-    starts_total = 0;
-    beats_total = 0;
       init_seen = 1'b0;
       for (int t = 0; t < Types; t++) begin
         lim_h[t]  = 0;
@@ -671,8 +681,10 @@ module tb_hnt_tx_arb;
   end
 
   // REPLAY WAIT
+  bit hold_wait;  // a test holds the DLL in replay wait
+
   always @(posedge clk) begin
-    tx_wait <= (int'($urandom_range(99)) < wait_pct);
+    tx_wait <= hold_wait || (int'($urandom_range(99)) < wait_pct);
   end
 
   // WATCHDOG
@@ -687,6 +699,7 @@ module tb_hnt_tx_arb;
     rst_n = 1'b0;
     fn_reset = 1'b0;
     link_reset = 1'b1;
+    cpl_abort = 1'b0;
     fc_limit_valid = 1'b0;
     fc_limit = '0;
     drain_mark = 1'b0;
@@ -1066,9 +1079,26 @@ module tb_hnt_tx_arb;
       repeat (60) @(posedge clk);
       starts0 = starts_total;
       beats0  = beats_total;
+      // With waits on, the DLL holds every beat of the first step and lets one pass at a
+      // time until a beat with two starts has been held.
+      if (wait_pct != 0 && kind == 0) hold_wait <= 1'b1;
       if (kind == 4) send_fc(100, 2000, 3, 0, 100, 2000);
       else if (kind == 5) send_fc(100, 2000, 100, 0, 100, 3);
       else send_fc(100, 2000, 100, 0, 100, 2000);
+      if (wait_pct != 0 && kind == 0) begin
+        int n;
+        n = 0;
+        while (n < 100 && held_pairs == 0) begin
+          @(posedge clk);
+          if (tx_valid && tx_wait && tx_sop != 2'b11) begin
+            hold_wait <= 1'b0;
+            @(posedge clk);
+            hold_wait <= 1'b1;
+          end
+          n++;
+        end
+        hold_wait <= 1'b0;
+      end
       repeat (60) @(posedge clk);
       per_beat = real'(starts_total - starts0) / real'(beats_total - beats0);
       seen = pair_seen[first][second] + pair_seen[second][first];
@@ -1103,6 +1133,10 @@ module tb_hnt_tx_arb;
     posted_count = 0;
     first_sop_cycle = -1;
     drain_open = 1'b0;
+    held_pairs = 0;
+    hold_wait = 1'b0;
+    starts_total = 0;
+    beats_total = 0;
     fn_reset_seen = 1'b0;
     idle_seen = 1'b0;
     tx_wait = 1'b0;
