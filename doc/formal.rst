@@ -42,11 +42,11 @@ unbounded result by induction or PDR. A depth is that of a bounded proof.
 whose testbench holds the unit.
 
 Rows marked (not rerun) give the assertions as the files stand at commit
-``4001aaf`` and the result of the last full run of ``make formal`` in the
+``91ab62d`` and the result of the last full run of ``make formal`` in the
 results table below, which was not repeated for this table. That run predates
-the arbiter with two transmit starts per beat now in the RTL, and the order
-proof of a message against write TLPs not yet queued, which the owners of the
-arbiter and request unit proofs were adding while this table was written.
+the arbiter with two transmit starts per beat now in the RTL. The order proof
+of a message against write TLPs not yet queued was added to the request unit
+proof at that commit, and its row gives the depth set in its file.
 
 .. list-table::
    :header-rows: 1
@@ -87,6 +87,13 @@ arbiter and request unit proofs were adding while this table was written.
      - ``passing_rules`` (``rtl/tx/hnt_tx_arb.sv``)
      - The unit's own assertion block
      - Simulated
+   * - Packet-passing rules, transmit: a message does not pass a write TLP
+       whose last byte was accepted before it
+     - ``msg_after_earlier_writes``, ``only_app_messages``
+       (``formal/hnt_tx_req_order_fv.sv``)
+     - Harness around ``hnt_tx_req``, task ``order_bmc`` of
+       ``formal/hnt_tx_req.sby``
+     - BMC to depth 17 as set in the file (not rerun)
    * - Packet-passing rules, receive (a non-posted request does not pass a
        posted one toward the application)
      - ``np_after_posted`` (``rtl/rx/hnt_completer_issue.sv``)
