@@ -60,9 +60,10 @@ proof at that commit, and its row gives the depth set in its file.
      - ``order``, ``x_once``, ``y_once``, ``x_after_entry``,
        ``y_after_entry``, ``mark_at_start`` (``formal/hnt_tx_arb_fv.sv``)
      - Harness around ``hnt_tx_arb`` with the free DRR stand-in
-     - BMC to depth 9 in stages 1 and 2. Stage 3 stops at step 8 on
-       ``credit`` (known issue below), so its order check reaches depth 8
-       only. (not rerun)
+     - BMC, depth 9 for stage 1 and 8 for stages 2 and 3 as set in the
+       file. The recorded run, on the arbiter before two starts per beat,
+       passed stages 1 and 2 to depth 9 and failed ``credit`` in stage 3 at
+       step 8 (known issue below). (not rerun)
    * -
      - ``order_per_class`` (``rtl/tx/hnt_tx_arb.sv``)
      - The unit's own assertion block
@@ -113,8 +114,7 @@ proof at that commit, and its row gives the depth set in its file.
        data credits, transmit
      - ``credit`` (``formal/hnt_tx_arb_fv.sv``)
      - Harness around ``hnt_tx_arb``
-     - BMC to depth 9 in stages 1 and 2, fails at step 8 in stage 3 (not run
-       here)
+     - As the order row above (not rerun)
    * -
      - ``hdr_outstanding``, ``data_outstanding``, ``hdr_within_limit``,
        ``data_within_limit`` (``rtl/tx/hnt_tx_arb_credit.sv``)
