@@ -220,19 +220,21 @@ Results
 -------
 
 The latest full run, ``make mutants`` with ``JOBS=4 PROOF_JOBS=2
-PROOF_TIMEOUT=2400`` at commit ``837259c`` (main at ``4001aaf`` with this
+PROOF_TIMEOUT=2400`` at commit ``91ab62d`` (main at ``8e37f5e`` with this
 table), passed. It gave 26 killed, 3 equivalent (m17, m31 and m33) and
 1 survived and waived (m05), with no row gone, ambiguous, timed out or
 undecided. Rows marked with a line were found there by their text, away from
-their drawn line.
+their drawn line. A run at ``837259c`` (main at ``4001aaf``) gave the same
+result for every row.
 
-The run took 908 s of wall time on 8 cores shared with other builds, whose
-load average fell from about 40 to 16 during it. The three proofs set the
-time: m17 took 553 s, m31 337 s and m33 711 s, and every other row ended
-within 50 s. ``make ci`` runs the target with its defaults (as many rows at
-once as there are cores, four solver jobs per proof, a 600 s limit per proof).
-The earlier run on the same design with ``JOBS=2`` and the first form of the
-m31 proof took 2,018 s and ended on m31 at its limit.
+The run took 922 s of wall time on 8 cores shared with other builds, at a
+load average near 37. The three proofs set the time: m17 took 699 s, m31
+338 s and m33 803 s, and every other row ended within 40 s. Note that m33
+ran past the 600 s default limit of ``PROOF_TIMEOUT`` under that load. It
+spends about 400 s of processor time in one partition. ``make ci`` runs the
+target with its defaults (as many rows at once as there are cores, four
+solver jobs per proof, 600 s per proof). The earlier run with ``JOBS=2`` and
+the first form of the m31 proof took 2,018 s and ended on m31 at its limit.
 
 .. list-table::
    :header-rows: 1
@@ -377,14 +379,14 @@ m31 proof took 2,018 s and ended on m31 at its limit.
      - ``quar_o    <= '0;``
      - ``quar_o    <= '1;``
      - ``tag_cpl_reset_grant_late``
-     - killed, at line 224
+     - killed, at line 223
    * - m23
      - hnt_tag_cpl
      - control
      - ``assign tick = (presc_q == '0);``
      - ``assign tick = (presc_q != '0);``
      - ``tag_cpl_timeout``
-     - killed, at line 96
+     - killed, at line 95
    * - m24
      - hnt_tag_cpl
      - control
@@ -398,7 +400,7 @@ m31 proof took 2,018 s and ended on m31 at its limit.
      - ``assign sent_behind = sent_q - chosen_mark_q;``
      - ``assign sent_behind = sent_q + chosen_mark_q;``
      - ``tx_arb_random_1``
-     - killed, at line 701
+     - killed, at line 706
    * - m27
      - hnt_tx_arb
      - control
@@ -440,7 +442,7 @@ m31 proof took 2,018 s and ended on m31 at its limit.
      - ``taken_pick[pick] = '0;``
      - ``taken_pick[pick] = '1;``
      - ``rx_fc_random_1``
-     - killed, at line 108
+     - killed, at line 113
    * - m33
      - hnt_msg_err
      - data
@@ -454,7 +456,7 @@ m31 proof took 2,018 s and ended on m31 at its limit.
      - ``topped_after[c]     = deficit_q[c] + (Quantum[c] - deficit_t'(size_i[c]));``
      - ``topped_after[c]     = deficit_q[c] - (Quantum[c] - deficit_t'(size_i[c]));``
      - ``tx_arb_drr_shares_1``
-     - killed
+     - killed, at line 67
 
 
 Open rows and waivers
