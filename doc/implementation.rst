@@ -1,0 +1,334 @@
+Implementation
+==============
+
+Huntite-TL is implemented in ASAP7 at 425 MHz (2,353 ps) with one clock,
+``clk``. The whole of ``hnt_top`` is close to 400,000 cells and over 60
+macros, far past what the layout flow takes in reasonable time, so we
+synthesize and time the whole design, and lay out each unit on its own.
+
+Flow
+----
+
+Three make targets run outside CI.
+
+- ``make synth`` synthesizes the whole of ``hnt_top`` with the slow-corner
+  RVT libraries and the macros' Liberty views, and reports the timing of every
+  unit with ``syn/timing_report.py``. It fails while any endpoint misses the
+  clock.
+- ``make pnr`` takes each unit in turn as a top of its own, with its own
+  ports. It synthesizes the unit, lays it out under the stock OpenROAD flow
+  scripts on the ``asap7`` platform, checks both the synthesized and the
+  routed netlist against the RTL by equivalence checking, and then reads the
+  reports of every unit with ``syn/layout/read_reports.py``. It fails unless
+  every unit meets every goal below.
+- ``make gatesim`` runs the gate-level tests on the netlist of ``make synth``.
+
+Every unit is laid out from one flow configuration, ``syn/layout/config.mk``,
+and one constraint file, ``syn/hnt_top.sdc``, the same that ``make synth``
+reads. The make fragment sets only the unit's name and its netlist. The tools
+behind each step are listed in ``tools/README.rst``.
+
+Constraints
+~~~~~~~~~~~
+
+Every port but ``clk`` has a maximum delay of 30% of the period (706 ps) and
+a minimum delay of 5% (118 ps), on inputs and outputs alike. A unit's ports
+get the same budget as the ports of ``hnt_top``, so a path from a unit input
+to a unit output has 40% of the period. Paths that cross from one unit into
+another are therefore timed in full only by ``make synth``.
+
+The reset tree is not buffered before placement, so ``rst_n`` is a false path
+up to the clock tree step. The flow's hook before clock tree synthesis
+(``syn/layout/reset_timing.tcl``) removes the false path, and from then on
+recovery and removal at every flip-flop are timed with the port delays of
+``rst_n``, and repaired like any other path.
+
+Corners and macros
+~~~~~~~~~~~~~~~~~~
+
+Every step of the flow times setup and hold at two corners, the slow one
+(``WC``, SS, 0.63 V, 100 C) and the fast one (``BC``, FF, 0.77 V, 25 C). The
+macros (``fakeram7_64x256``, ``fakeregfile_64x64``,
+``fakeregfile_128x64``) come with one Liberty view, which serves at both
+corners. They are placed by the flow's macro placer with a halo of 2 um.
+
+Pins
+~~~~
+
+Several units are small behind wide ports (``hnt_msg_err`` has 2,560 pins on
+about 430 um2 of cells). Pins take every track of M4 and M6 on the horizontal
+edges and of M5 and M7 on the vertical ones, so the die does not have to grow
+for them.
+
+Goals and reports
+~~~~~~~~~~~~~~~~~
+
+A unit meets its goals when every net is routed (no open in the wiring
+check), the router reports no DRC violation, no setup or hold slack is
+negative at either corner after routing (with extracted parasitics), and
+both equivalence checks exit with 0. The flow's hook at the final report
+(``syn/layout/signoff.tcl``) writes the slacks of each corner, the failing
+endpoints, area, utilization, power and the wiring check. The reader fails on
+a missing report or a line it does not understand.
+
+Running a unit
+~~~~~~~~~~~~~~
+
+``make pnr-unit PNR_UNIT=hnt_rx_fc`` runs one unit, and ``PNR_UNITS`` picks
+the units of ``make pnr``. Each unit works in ``build/pnr/UNIT`` with the
+flow's own ``logs``, ``reports``, ``results`` and ``objects`` folders, the
+unit's synthesis in ``synth`` and the equivalence jobs in ``eq``. The flow
+copies the unit's netlist as its synthesis result, so a later call of the
+flow's make on the same folder redoes every stage unless it is given
+``-o`` with the full paths of ``results/asap7/UNIT/base/1_2_yosys.v`` and
+``1_2_yosys.sdc``.
+
+Results
+-------
+
+Layout of each unit
+~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make pnr`` on commit 38af4dc of the main branch, on a shared
+machine under a load of 45 to 70 on 8 cores, with ``NUM_CORES`` 4. Slacks are
+in picoseconds after routing, with parasitics extracted from the routed
+wires. Cells are those of the unit's synthesis, and area is that of every
+cell but fillers after layout. The summary of ``make pnr`` also gives power at
+both corners, the flow's estimate at its default activity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Equivalence (synthesized, routed)
+     - Wall time (s)
+   * - ``hnt_rx_parse``
+     - 11,212
+     - 0
+     - 2,072
+     - 48%
+     - +551.8
+     - +27.8
+     - +751.6
+     - +30.0
+     - 0
+     - 0, 0
+     - 226
+   * - ``hnt_rx_fc``
+     - 92,887
+     - 8
+     - 17,334
+     - 44%
+     - +432.8
+     - +46.3
+     - +720.6
+     - +12.7
+     - 0
+     - 0, 0
+     - 605
+   * - ``hnt_completer``
+     - 29,050
+     - 0
+     - 4,824
+     - 46%
+     - +537.5
+     - +31.6
+     - +749.5
+     - +26.3
+     - 0
+     - 0, 0
+     - 766
+   * - ``hnt_tx_req``
+     - 38,264
+     - 0
+     - 6,178
+     - 44%
+     - +414.0
+     - +35.2
+     - +708.4
+     - +30.3
+     - 0
+     - 0, 0
+     - 577
+   * - ``hnt_tx_arb``
+     - 62,520
+     - 24
+     - 16,899
+     - 47%
+     - +214.4
+     - +50.0
+     - +622.8
+     - +26.6
+     - 0
+     - 0, 0
+     - 1144
+   * - ``hnt_cfg_ctl``
+     - 852
+     - 0
+     - 202
+     - 55%
+     - +870.5
+     - +55.0
+     - +906.5
+     - +45.4
+     - 0
+     - 0, 0
+     - 211
+   * - ``hnt_msg_err``
+     - 2,491
+     - 0
+     - 425
+     - 56%
+     - +575.4
+     - +62.7
+     - +795.4
+     - +41.2
+     - 0
+     - 0, 0
+     - 117
+
+Every unit listed has every net routed (no open in the wiring check), no
+router DRC violation, no failing endpoint at either corner, and both
+equivalence checks passed (exit 0). The macros of ``hnt_rx_fc`` (8) and
+``hnt_tx_arb`` (24) were placed by the flow's macro placer, and a separate
+timing run of the routed ``hnt_tx_arb`` showed paths to the macros' pins timed
+at both corners. The seven units took 3,646 s of wall time in all.
+
+The units meet timing after layout where ``make synth`` shows them failing,
+for two reasons. A unit's ports carry 30% of the period on each side, while
+in ``hnt_top`` several of the failing paths cross from one unit into another
+(for example from ``u_tx_arb`` into ``u_completer``). The synthesis report
+also times the netlist before buffering, and the failing paths there have
+fan-outs of 40 to 270, which the layout buffers. The synthesis estimate after
+buffering and sizing is positive (+9.1 ps at 38af4dc). ``make synth`` stays
+the measure for the whole design.
+
+Synthesis of the whole design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make synth``. The target is no negative slack at 425 MHz at the
+slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+     - Cells
+     - Macros
+     - Failing units
+   * - dcaf6e5
+     - -199.9
+     - -8,258.2
+     - 124
+     - 357,434
+     - 58
+     - ``u_rx_fc``, ``u_tx_req``, ``u_tx_arb``
+   * - 38af4dc
+     - -309.3
+     - -41,754.0
+     - 554
+     - 389,250
+     - 66
+     - ``u_tx_arb``, ``u_completer``, ``u_tag_cpl``, ``u_tx_req``
+   * - 1d3d3a3
+     - -338.0
+     - -34,220.4
+     - 567
+     - 474,777
+     - 50
+     - ``u_rx_fc``, ``u_tag_cpl``, ``u_tx_arb``
+
+The failing paths are fixed in the RTL of each unit. The clock is not
+relaxed.
+
+What was not run
+----------------
+
+- ``hnt_tag_cpl`` (about 173,000 cells and 34 macros at commit dcaf6e5) has
+  no layout result. Units run one after another on 4 cores, and under the
+  load of the shared machine the seven smaller units took about an hour of
+  the 90 minutes that we allow the set, so the largest unit, last in the
+  list, did not finish in time.
+- The units were laid out at commit 38af4dc. The main branch has moved on
+  since (1d3d3a3 changes the completion log, the arbiter and the receive
+  buffers), and those units have not been laid out again.
+- The whole of ``hnt_top`` is not laid out, so paths between units are timed
+  only by ``make synth``, before layout.
+- No DRC deck beyond the router's own checks is run, and no LVS.
+- Power is the flow's estimate without switching activity from a test.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs the synthesized netlist of the whole of ``hnt_top``
+(from ``make synth``) with the kit's cell models, without their timing, and
+with the macros' simulation models of ``rtl/macros``. A generated shell puts
+the RTL's port list around the netlist, so the top-level testbench runs on it
+unchanged. The netlist is built with ``TimeoutShift`` 0, while the testbench
+asks for 16. None of the tests below runs into a completion timeout, so this
+changes no result, and the shell prints a note.
+
+The test list is ``syn/gate/tests.txt``.
+
+- ``gate_reset_from_x`` starts the whole netlist from unknown values, holds
+  every input at a known idle value, and checks that every control output
+  (valids, readies, acknowledges, starts and ends, credit counts, error
+  events) is known in every cycle of reset and of the 32 cycles after it,
+  with the link down and then up. Data outputs are qualified by these and are
+  not checked. The bench is ``syn/gate/hnt_gate_reset_tb.sv``.
+- ``gate_dma_read_loop``, ``gate_dma_write``, ``gate_bar_rw`` and
+  ``gate_random_mixed_s11`` run the top-level tests of the same names and
+  seeds on the netlist, from a random two-state start drawn from the seed.
+
+Measured by ``make gatesim`` on the netlist of ``make synth`` at commit
+38af4dc (389,250 cells), under the same machine load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Result
+     - Wall time (s)
+   * - ``gate_reset_from_x``
+     - 40
+     - pass
+     - 6
+   * - ``gate_dma_read_loop``
+     - 129
+     - pass
+     - 716
+   * - ``gate_bar_rw``
+     - 420
+     - pass
+     - 814
+   * - ``gate_dma_write``
+     - 1,515
+     - pass
+     - 1,380
+   * - ``gate_random_mixed_s11``
+     - 23,392
+     - not run to the end
+     - stopped after 171
+
+The netlist runs at about one second per cycle, so ``gate_random_mixed_s11``
+would need some six hours, well past the hour that each gate-level test is
+given. It stays in the list and fails by its time-out (it is listed in
+``dv/known_failures.txt``). ``gate_dma_write`` passed when run alone; its first
+run beside another gate-level test was stopped by hand after 668 s.
+
+The reset check was also run on a copy of the RTL whose configuration state
+machine had lost its reset value, and failed there with unknown control
+outputs in 10 of its 40 cycles, so the check can fail.
