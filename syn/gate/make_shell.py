@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Writes the gate-level shell of hnt_top: the RTL's parameters and ports
-around the synthesized netlist, whose top module is renamed."""
 import argparse
 import re
 import sys
@@ -18,7 +16,9 @@ def rtl_header(path):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(
+        description="Gate-level shell of hnt_top: the RTL's parameters and ports around the netlist."
+    )
     parser.add_argument("rtl", type=Path, help="rtl/hnt_top.sv")
     parser.add_argument("netlist", type=Path, help="synthesized netlist of hnt_top")
     parser.add_argument("out_netlist", type=Path, help="netlist with its top renamed")
