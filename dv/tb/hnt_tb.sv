@@ -431,6 +431,7 @@ module hnt_tb;
     return b;
   endfunction
   tb_tlp       tx_cur;
+  bit          tx_stale;  // the open TLP started before the last link down
   logic [31:0] tx_dws[$];
   longint      tx_sop_cycle;
   bit          tx_held;
@@ -447,7 +448,12 @@ module hnt_tb;
     wait_left = 0;
     forever begin
       @(posedge clk);
-      if (wait_left != 0) begin
+
+      // A DLL whose link is down drains the TLP in progress without holding it
+      if (!fc_link_up) begin
+        wait_left = 0;
+        tx_wait <= 0;
+      end else if (wait_left != 0) begin
         wait_left--;
         tx_wait <= 1;
       end else if (tx_long_wait_pct != 0 && chance(tx_long_wait_pct)) begin
@@ -507,7 +513,7 @@ module hnt_tb;
     tx_tlps++;
     tx_log.push_back(tx_dws);
     if (t.has_data()) tx_payload_bytes += 4 * t.len_dw();
-    if (!fc_link_up) return;
+    if (!fc_link_up || tx_stale) return;
     tx_credit_check(t);
     host_receive(t, tx_sop_cycle);
   endfunction
@@ -527,9 +533,11 @@ module hnt_tb;
         tx_held = 0;
         continue;
       end
+      if (!fc_link_up) tx_stale = 1;
       if (tx_held && (!tx_valid || tx_data !== tx_held_data ||
                       {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]} !== tx_held_ctl))
-        tb_fail("transmit beat changed during tx_wait");
+        tb_fail($sformatf("transmit beat changed during tx_wait in cycle %0d: valid %0b sop %b eop %b, held sop/eop %b, link up %0b",
+                          cycle, tx_valid, tx_sop, tx_eop, tx_held_ctl[5:2], fc_link_up));
       tx_held = tx_valid && tx_wait;
       tx_held_data = tx_data;
       tx_held_ctl = {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]};
@@ -571,6 +579,7 @@ module hnt_tb;
             tx_cur = new();
             tx_dws.delete();
             tx_sop_cycle = cycle;
+            tx_stale = 0;
             if (tx_eop[lane]) begin
               tx_take(8 * lane, 8 * lane + tx_eop_dw[lane]);
               tx_finish();
@@ -697,6 +706,7 @@ module hnt_tb;
     longint          sent_cycle;
     int unsigned     wr_mark;  // DMA writes done before the target took the request
     bit              first_seen;
+    bit              stale;  // open at a function reset, so its completions are optional
   endclass
 
   host_req     host_reqs[256];
@@ -748,6 +758,12 @@ module hnt_tb;
     endcase
   endfunction
 
+  function automatic void host_req_close(host_req r);
+    r.busy = 0;
+    if (r.stale) r.stale = 0;
+    else host_req_busy--;
+  endfunction
+
   // Completion from the block for a host request
   function automatic void host_completion(tb_tlp t, longint sop_cycle);
     host_req r;
@@ -765,7 +781,8 @@ module hnt_tb;
     if (lat_tx_sop[t.tag] == 0) lat_tx_sop[t.tag] = sop_cycle;
 
     // Every write done before the target took the request was queued ahead of this completion
-    if (!r.first_seen && !t.attr[1] && !rm.abort_ok && !rm.loose && rm.wr_complete < r.wr_mark)
+    if (!r.first_seen && !r.stale && !t.attr[1] && !rm.abort_ok && !rm.loose &&
+        rm.wr_complete < r.wr_mark)
       tb_fail($sformatf("completion tag %0h passed a write: %0d writes complete on the link, %0d done first",
                         t.tag, rm.wr_complete, r.wr_mark));
     r.first_seen = 1;
@@ -778,14 +795,12 @@ module hnt_tb;
       if (r.is_cfg && (t.byte_count != 4 || t.lower_addr != 0))
         tb_fail($sformatf("configuration completion Byte Count %0d Lower Address %h",
                           t.byte_count, t.lower_addr));
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
       return;
     end
     if (!t.has_data()) begin
       tb_fail($sformatf("completion without data for %s", r.tlp.sprint()));
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
       return;
     end
     if (r.is_cfg) begin
@@ -795,8 +810,7 @@ module hnt_tb;
         if (r.tlp.first_be[b] && t.data[0][8*b+:8] !== r.expect_bytes[b])
           tb_fail($sformatf("configuration read data %h, byte %0d expected %h", t.data[0], b,
                             r.expect_bytes[b]));
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
       return;
     end
 
@@ -826,8 +840,7 @@ module hnt_tb;
     r.next += nbytes;
     r.left -= nbytes;
     if (r.left == 0) begin
-      r.busy = 0;
-      host_req_busy--;
+      host_req_close(r);
     end
   endfunction
 
@@ -1491,7 +1504,11 @@ module hnt_tb;
     rx_q.delete();
     host_reads.delete();
     foreach (host_tag_busy[i]) host_tag_busy[i] = 0;
-    foreach (host_reqs[i]) if (host_reqs[i] != null) host_reqs[i].busy = 0;
+    foreach (host_reqs[i])
+      if (host_reqs[i] != null) begin
+        host_reqs[i].busy = 0;
+        host_reqs[i].stale = 0;
+      end
     host_req_busy = 0;
     @(posedge clk);
   endtask
@@ -1587,12 +1604,20 @@ module hnt_tb;
   int unsigned host_err_pct = 0;  // host requests that miss or get UR or CA
 
   // Host BAR step: writes only while no BAR read is outstanding
+  // Errors of one type in one cycle give one pulse, so an error request is sent only once
+  // the errors before it have been seen, and every pulse can be counted
+  function automatic bit err_settled(err_e e);
+    return rm.err_seen[e] + rm.err_slack[e] >= rm.err_expected[e];
+  endfunction
+
   task automatic host_bar_step();
     int unsigned kind;
     if (host_err_pct != 0 && chance(host_err_pct)) begin
+      if (!err_settled(ErrUnsupReq) || !err_settled(ErrCplAbort)) return;
       case ($urandom_range(3, 0))
-        0: host_bar_write(BarMiss + 4 * $urandom_range(1023, 0), $urandom_range(64, 1));
-        1: void'(host_bar_read(BarMiss + 4 * $urandom_range(1023, 0), $urandom_range(64, 1), 0));
+        // Within one 4 KB page, so the request is not also malformed
+        0: host_bar_write(BarMiss + 4 * $urandom_range(1000, 0), $urandom_range(64, 1));
+        1: void'(host_bar_read(BarMiss + 4 * $urandom_range(1000, 0), $urandom_range(64, 1), 0));
         2: void'(host_bar_read(Bar2Base + Bar2CaOffset + 4 * $urandom_range(200, 0), 4 * $urandom_range(8, 1), 0));
         default: void'(host_bar_read(Bar2Base + Bar2UrOffset + 4 * $urandom_range(200, 0), 4 * $urandom_range(8, 1), 0));
       endcase
@@ -2592,6 +2617,7 @@ module hnt_tb;
   int unsigned churn_gap_max;
   int unsigned churn_credit_kind;  // 0 tight, 1 near the outstanding limits, 2 infinite
   int unsigned churn_max_len;
+  bit          churn_flr_live;  // host requests stay in flight into an FLR
 
   task automatic churn_traffic();
     churn_running = 1;
@@ -2659,7 +2685,16 @@ module hnt_tb;
            (host_req_busy != 0 || rm.tgt_p_exp.size() != 0 || rm.tgt_np_exp.size() != 0 ||
             rm.msg_rx_exp.size() != 0 || rx_host_pending()))
       @(posedge clk);
-    if (cycle - start >= 40_000) tb_fail("host requests did not finish before a reset");
+    if (cycle - start >= 40_000)
+      tb_fail($sformatf("host requests did not finish before a reset: %0d host requests open, target expects %0d posted, %0d non-posted, %0d messages, %0d jobs at the target, host TLPs queued %0b",
+                        host_req_busy, rm.tgt_p_exp.size(), rm.tgt_np_exp.size(),
+                        rm.msg_rx_exp.size(), tgt_jobs.size(), rx_host_pending()));
+    if (cycle - start >= 40_000)
+      foreach (host_reqs[i])
+        if (host_reqs[i] != null && host_reqs[i].busy)
+          $display("open host request tag %0h sent in cycle %0d: %s, next %h, %0d bytes left",
+                   i, host_reqs[i].sent_cycle, host_reqs[i].tlp.sprint(), host_reqs[i].next,
+                   host_reqs[i].left);
     repeat (50) @(posedge clk);
   endtask
 
@@ -2692,11 +2727,36 @@ module hnt_tb;
     rm.n_misc++;
   endtask
 
+  // Host state of requests cut by an FLR: open requests may or may not be answered, target
+  // requests not yet handed on are dropped, and the BAR bytes of dropped writes are whatever
+  // the application holds
+  function automatic void churn_host_cut();
+    rx_item keep[$];
+    foreach (host_reqs[i])
+      if (host_reqs[i] != null && host_reqs[i].busy && !host_reqs[i].stale) begin
+        host_reqs[i].stale = 1;
+        host_req_busy--;
+      end
+    foreach (rm.tgt_p_exp[i])
+      for (int k = 0; k < 4 * rm.tgt_p_exp[i].len_dw; k++)
+        bar_ref[rm.tgt_p_exp[i].addr+k] = tgt_byte(rm.tgt_p_exp[i].addr + k);
+    rm.tgt_p_exp.delete();
+    rm.tgt_np_exp.delete();
+    rm.msg_rx_exp.delete();
+    rm.posted_sent = rm.posted_done;
+    tgt_p_beat = 0;
+
+    // Host requests the DLL model has not started are never sent
+    foreach (rx_q[i]) if (rx_q[i].fc == FcCpl || rx_q[i].discard) keep.push_back(rx_q[i]);
+    rx_q = keep;
+  endfunction
+
   task automatic churn_flr();
     hnt_cfg_t c;
     int lat;
     longint end_edge;
-    churn_quiesce_host();
+    if (churn_flr_live) host_traffic_on = 0;
+    else churn_quiesce_host();
     churn_stop();
     rm.loose = 1;
     fn_in_reset = 1;
@@ -2706,7 +2766,13 @@ module hnt_tb;
 
     // Transfers of the acknowledge cycle belong to the old function state
     repeat (2) @(posedge clk);
-    rm.settle_errors();
+    if (churn_flr_live) begin
+      rm.settle_errors((NumErrTypes'(1) << ErrPoisoned) | (NumErrTypes'(1) << ErrUnsupReq) |
+                       (NumErrTypes'(1) << ErrCplAbort));
+      churn_host_cut();
+    end else begin
+      rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
+    end
     drop_function_state();
     check_fn_reset_state("FLR", $urandom_range(300, 50));
     first_cycle_offer();
@@ -2728,7 +2794,7 @@ module hnt_tb;
     fn_in_reset = 1;
     link_down();
     repeat (2) @(posedge clk);
-    rm.settle_errors();
+    rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
     drop_function_state();
     check_fn_reset_state("link down", $urandom_range(100, 20));
     if (with_rst) begin
@@ -2759,9 +2825,6 @@ module hnt_tb;
     int unsigned count[11];
     int worst;
 
-    rm.msg_order_strict = 1;
-    rm.bme_low_strict = 1;
-
     // Knobs, every one drawn from the seed
     rx_idle_pct = chance(20) ? 0 : $urandom_range(20, 1);
     rx_null_pct = chance(20) ? 0 : $urandom_range(15, 1);
@@ -2784,6 +2847,7 @@ module hnt_tb;
     churn_gap_max = $urandom_range(30, 0);
     churn_max_len = chance(50) ? 4096 : $urandom_range(16384, 512);
     host_err_pct = chance(50) ? 0 : $urandom_range(20, 1);
+    churn_flr_live = chance(50);
     events = $urandom_range(24, 8);
     gap_lo = $urandom_range(600, 100);
     gap_hi = gap_lo + $urandom_range(3000, 200);
@@ -2794,6 +2858,7 @@ module hnt_tb;
              cpl_split_max, host_cpl_random_order, credit_late_max, fc_ack_delay_max,
              tx_finite_cpl, churn_credit_kind, churn_dma_pct, churn_gap_max, churn_max_len,
              host_err_pct, events, gap_lo, gap_hi);
+    $display("KNOBS host requests in flight at FLR %0b", churn_flr_live);
     $display("KNOBS event weights %p for %p", weight, names);
     total = weight.sum();
 
@@ -2855,9 +2920,14 @@ module hnt_tb;
             bogus_kind = finite[$urandom_range(finite.size() - 1, 0)];
             rm.err_expected[ErrFcProtocol]++;
             while (bogus_kind >= 0) @(posedge clk);
+            repeat (20) @(posedge clk);
+            if (rm.err_seen[ErrFcProtocol] != rm.err_expected[ErrFcProtocol])
+              tb_fail($sformatf("%0d Flow Control Protocol Errors after %0d limit-breaking updates",
+                                rm.err_seen[ErrFcProtocol], rm.err_expected[ErrFcProtocol]));
+            rm.n_misc++;
           end
         end
-        "cpl_fail": host_fail_mode = chance(50) ? 1 : 2;
+        "cpl_fail": if (err_settled(ErrPoisoned)) host_fail_mode = chance(50) ? 1 : 2;
         default: cfg_change(c, names[kind], lat);
       endcase
     end

@@ -10,10 +10,12 @@ module tb_hnt_msg_err;
   localparam int unsigned AdoptLimit = 300;
   localparam int unsigned LatencyLimit = 300;
   localparam int unsigned ArbDepth = 4;  // Msg queue of the arbiter
-  // Cycles from a message taken to its release: the first cycle, a 16-byte write in the realigner,
-  // and a 4 KB write at MPS 256 with two TLPs in the intake and the posted queue stalling
-  localparam int unsigned NumReleaseCases = 3;
-  localparam int unsigned ReleaseCases[NumReleaseCases] = '{1, 6, 160};
+  // Cycles from a message taken to its release: the first cycle, then the waits that the request
+  // unit's testbench sees for a message taken in the cycle after the last beat of a 16-byte write
+  // (7), of a 4 KB write at MPS 256 (15) and of a 4 KB write with the posted queue stalling (up
+  // to about 80)
+  localparam int unsigned NumReleaseCases = 4;
+  localparam int unsigned ReleaseCases[NumReleaseCases] = '{1, 7, 15, 80};
 
   // DUT
   logic                           clk;
@@ -120,6 +122,7 @@ module tb_hnt_msg_err;
   // until the message is queued.
   logic app_waiting;
   logic offer_now;  // offer a directed message in the next cycle
+  logic rst_first;  // first cycle after rst_n
   int unsigned release_delay;
   int unsigned release_max;
   int directed_delay;  // -1 when not directed
@@ -395,6 +398,9 @@ module tb_hnt_msg_err;
     if (prev_reset && !fn_reset && !msg_tx_ready) begin
       fail("message port not ready in the first cycle after reset");
     end
+    if (rst_first && !(msg_tx_valid && msg_tx_ready)) begin
+      fail("message not taken in the first cycle after rst_n");
+    end
     if (fn_reset && prev_reset && !fn_idle) begin
       fail("not idle in the second cycle of a function reset");
     end
@@ -592,6 +598,7 @@ module tb_hnt_msg_err;
     cycle          = 0;
     directed_delay = -1;
     offer_now      = 1'b0;
+    rst_first      = 1'b0;
     release_max    = 12;
     held_cycles    = 0;
     draining       = 1'b0;
@@ -662,8 +669,8 @@ module tb_hnt_msg_err;
       end
     end
     // directed: a message taken in the cycle after the last beat of a 16-byte write and of a
-    // 4 KB write waits while that write's TLPs are still in the realigner or the intake. The
-    // release delays are those the request unit gives in its own testbench.
+    // 4 KB write waits while that write's TLPs are still in the realigner or the intake, and
+    // leaves in the first cycle of its release
     foreach (ReleaseCases[i]) begin
       int unsigned n;
       directed_delay = ReleaseCases[i];
@@ -715,6 +722,11 @@ module tb_hnt_msg_err;
         model_reset();
         @(negedge clk);
         rst_n = 1'b1;
+        // a message offered in the first cycle after rst_n must be taken
+        offer_now = 1'b1;
+        rst_first = 1'b1;
+        step();
+        rst_first = 1'b0;
       end
     end
 
