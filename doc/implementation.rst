@@ -256,11 +256,11 @@ relaxed.
 What was not run
 ----------------
 
-- ``hnt_tag_cpl`` (about 173,000 cells and 34 macros at commit dcaf6e5) has
-  no layout result. Units run one after another on 4 cores, and under the
-  load of the shared machine the seven smaller units took about an hour of
-  the 90 minutes that we allow the set, so the largest unit, last in the
-  list, did not finish in time.
+- ``hnt_tag_cpl`` (189,551 cells and 34 macros at commit 38af4dc) does not
+  meet its goals. Its layout took 1,474 s and the router ended with 725 DRC
+  violations, after which the extraction refused the layout, so the final
+  report and its slacks are missing and ``make pnr`` fails on it. Its
+  equivalence checks ran after the branch had taken newer RTL and do not count.
 - The units were laid out at commit 38af4dc. The main branch has moved on
   since (1d3d3a3 changes the completion log, the arbiter and the receive
   buffers), and those units have not been laid out again.
