@@ -479,6 +479,10 @@ module tb_hnt_tx_arb;
 
   always @(posedge clk) begin
     // A TLP partly sent when link reset comes is finished, so the monitor keeps it open.
+    if (rst_n && link_reset && open_tlp == null) begin
+      if (tx_valid) fail("valid beat outside a TLP at link reset");
+      if (rd_sent_valid != '0) fail("read reported sent at link reset with no TLP open");
+    end
     if (!rst_n || (link_reset && open_tlp == null)) begin
       open_tlp = null;
       open_dws.delete();
@@ -511,6 +515,24 @@ module tb_hnt_tx_arb;
         if (!tx_valid || tx_data !== hold_data || tx_sop !== hold_sop || tx_eop !== hold_eop
             || tx_eop_dw !== hold_eop_dw) begin
           fail("beat changed while tx_wait was high");
+        end
+      end
+      // Under link reset a held beat loses its first start and every lane after it.
+      if (hold_seen && link_reset) begin
+        bit cut;
+        cut = 1'b0;
+        for (int l = 0; l < Lanes; l++) begin
+          cut = cut || hold_sop[l];
+          if (cut) begin
+            if (tx_valid && (tx_sop[l] || tx_eop[l] || tx_data[256*l+:256] !== '0
+                             || tx_eop_dw[l] !== '0)) begin
+              fail($sformatf("lane %0d of a held beat not cut at link reset", l));
+            end
+          end else if (!tx_valid || tx_data[256*l+:256] !== hold_data[256*l+:256]
+                       || tx_sop[l] !== hold_sop[l] || tx_eop[l] !== hold_eop[l]
+                       || tx_eop_dw[l] !== hold_eop_dw[l]) begin
+            fail($sformatf("lane %0d of an open TLP changed in a held beat at link reset", l));
+          end
         end
       end
       hold_seen = tx_valid && tx_wait;
@@ -1019,7 +1041,7 @@ module tb_hnt_tx_arb;
   // limit of step 5 exactly one completion of two data credits, where a pair would need four.
   task automatic run_pairs();
     int  kinds;
-    kinds = 6;
+    kinds = 7;
     gap_pct = 0;
     for (int kind = 0; kind < kinds; kind++) begin
       int  first;
@@ -1068,6 +1090,12 @@ module tb_hnt_tx_arb;
           second = ClsNp;
           for (int i = 0; i < 8; i++) queue_tlp(ClsNp, 4, 1'b0);
         end
+        6: begin
+          name = "np_one_header";
+          first = ClsNp;
+          second = ClsNp;
+          for (int i = 0; i < 2; i++) queue_tlp(ClsNp, rand_range(3, 4), 1'b0);
+        end
         default: begin
           name = "cpl_data_exact";
           first = ClsCpl;
@@ -1084,6 +1112,7 @@ module tb_hnt_tx_arb;
       if (wait_pct != 0 && kind == 0) hold_wait <= 1'b1;
       if (kind == 4) send_fc(100, 2000, 3, 0, 100, 2000);
       else if (kind == 5) send_fc(100, 2000, 100, 0, 100, 3);
+      else if (kind == 6) send_fc(100, 2000, 1, 0, 100, 2000);
       else send_fc(100, 2000, 100, 0, 100, 2000);
       if (wait_pct != 0 && kind == 0) begin
         int n;
@@ -1105,9 +1134,13 @@ module tb_hnt_tx_arb;
       $display("FIGURE tx_arb_pair_%s two_start_beats %0d short_tlps_per_beat %0.2f", name, seen,
                per_beat);
       // the data limit of step 5 leaves room for one completion, not a pair
-      if (seen == 0 && kind != 5) fail($sformatf("no beat with two starts for pair %s", name));
+      if (seen == 0 && kind != 5 && kind != 6) fail($sformatf("no beat with two starts for pair %s", name));
       if (kind == 4) begin
         if (class_left(ClsNp) != 5) fail($sformatf("%0d reads left, 5 expected", class_left(ClsNp)));
+        grant_more(10, 0);
+      end else if (kind == 6) begin
+        if (seen != 0) fail("two reads in one beat with one header credit");
+        if (class_left(ClsNp) != 1) fail($sformatf("%0d reads left, 1 expected", class_left(ClsNp)));
         grant_more(10, 0);
       end else if (kind == 5) begin
         if (class_left(ClsCpl) != 5) begin
@@ -1121,6 +1154,68 @@ module tb_hnt_tx_arb;
     end
     if (wait_pct != 0 && held_pairs == 0) fail("no beat with two starts met tx_wait");
     $display("FIGURE tx_arb_held_two_start_beats %0d", held_pairs);
+  endtask
+
+  // A beat is held by the DLL until it has the shape of the round, then the link goes down
+  // under the hold. Even rounds hold starts only, one of them a read, odd rounds the end of
+  // an open TLP with a read starting behind it in lane 1.
+  function automatic bit read_at(int lane);
+    Tlp t;
+    if (!tx_sop[lane]) return 1'b0;
+    t = find_tlp(tx_data[256*lane+:32]);
+    return (t != null) && t.is_read;
+  endfunction
+
+  task automatic run_link_down();
+    int rounds;
+    int found[2];
+    rounds = 12;
+    gap_pct = 0;
+    found = '{0, 0};
+    for (int round = 0; round < rounds; round++) begin
+      int  n;
+      bit  hit;
+      pulse_link_reset(3);
+      for (int i = 0; i < 6; i++) begin
+        queue_tlp(ClsNp, rand_range(3, 4), 1'b0);
+        queue_tlp(ClsP, rand_range(17, 24), 1'b0);
+        queue_tlp(ClsCpl, rand_range(3, 20), 1'b1);
+      end
+      repeat (40) @(posedge clk);
+      hold_wait <= 1'b1;
+      send_fc(100, 2000, 100, 0, 100, 2000);
+      n   = 0;
+      hit = 1'b0;
+      while (n < 400 && !hit) begin
+        @(posedge clk);
+        if (tx_valid && tx_wait) begin
+          if (round % 2 == 0) hit = (open_tlp == null) && (read_at(0) || read_at(1));
+          else hit = (open_tlp != null) && !tx_sop[0] && tx_eop[0] && read_at(1);
+          if (!hit) begin
+            hold_wait <= 1'b0;
+            @(posedge clk);
+            hold_wait <= 1'b1;
+          end
+        end
+        n++;
+      end
+      if (hit) begin
+        found[round%2]++;
+        link_reset <= 1'b1;
+        repeat (rand_range(1, 4)) @(posedge clk);
+        hold_wait <= 1'b0;
+        repeat (rand_range(4, 10)) @(posedge clk);
+        link_reset <= 1'b0;
+        @(posedge clk);
+      end else begin
+        hold_wait <= 1'b0;
+      end
+      send_fc(100, 2000, 100, 0, 100, 2000);
+      wait_drained(2000);
+    end
+    if (found[0] == 0) fail("no held beat of starts only met link reset");
+    if (found[1] == 0) fail("no held beat ending a TLP with a start behind it met link reset");
+    $display("FIGURE tx_arb_link_down_held starts_only %0d end_and_start %0d", found[0], found[1]);
   endtask
 
   // MAIN
@@ -1154,6 +1249,7 @@ module tb_hnt_tx_arb;
       "reset":  run_reset();
       "perf":   run_perf();
       "pairs":  run_pairs();
+      "link_down": run_link_down();
       default:  fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
