@@ -413,22 +413,44 @@ module hnt_top
   );
 
   // LINK-PARTNER CREDIT INPUT
-  // The limits are registered once, so an InitFC strobe in the first cycle of
-  // link up reaches the arbiter after the registered link reset has fallen.
+  // The strobe is registered once, so an InitFC strobe in the first cycle of link up reaches
+  // the arbiter after the registered link reset has fallen. While link reset is still high
+  // the stage keeps the first strobe and merges later ones, which carry whole limits, into a
+  // second entry that follows it. These flops are released by rst_n itself rather than the
+  // synchronized reset, so a strobe in the first cycle after rst_n is kept while the core is
+  // still held in reset.
   hnt_fc_cnt_t fc_limit_q;
   logic        fc_limit_valid_q;
+  hnt_fc_cnt_t fc_late_q;  // strobes after the first while link reset is high
+  logic        fc_late_valid_q;
+  logic        fc_hold;
 
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
+  assign fc_hold = link_reset && fc_limit_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fc_limit_valid_q <= 1'b0;
+      fc_late_valid_q  <= 1'b0;
+    end else if (!fc_link_up) begin
+      fc_limit_valid_q <= 1'b0;
+      fc_late_valid_q  <= 1'b0;
+    end else if (link_reset) begin
+      fc_limit_valid_q <= fc_limit_valid_q || fc_limit_valid;
+      fc_late_valid_q  <= fc_late_valid_q || (fc_hold && fc_limit_valid);
     end else begin
-      fc_limit_valid_q <= fc_limit_valid && fc_link_up;
+      fc_limit_valid_q <= fc_limit_valid || fc_late_valid_q;
+      fc_late_valid_q  <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fc_limit_valid) begin
+    if (fc_limit_valid && !fc_hold) begin
       fc_limit_q <= fc_limit;
+    end else if (fc_late_valid_q && !link_reset) begin
+      fc_limit_q <= fc_late_q;
+    end
+    if (fc_limit_valid && fc_hold) begin
+      fc_late_q <= fc_limit;
     end
   end
 
