@@ -694,6 +694,8 @@ module hnt_top
   tx_after_init_fc :
   assert property (@(posedge clk) disable iff (!core_rst_n || link_reset)
     tx_valid && (tx_sop != '0) |-> init_seen_q);
+  fc_late_behind_first :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_late_valid_q |-> fc_limit_valid_q);
 
   // Receive credits advertised: never more than 127 headers or 2,047 data credits outstanding.
   // A host that overruns its credits breaks the count, so the check stops at the first TLP that
