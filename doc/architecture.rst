@@ -415,3 +415,10 @@ registered). It is also high from ``rst_n`` until the first cycle after
 ``hnt_cfg_ctl``
 trusts ``cfg_adopted``, ``fn_idle`` and ``drain_done`` only from the second
 cycle after the change they answer, and ``drain_done`` must be a level.
+
+``hnt_top`` registers the link partner's credit input before the arbiter. The
+register leaves reset with ``rst_n`` itself, not with the synchronized reset,
+so an InitFC strobe in the first cycles of link up is kept while
+``link_reset`` is still high. Later strobes in that window are merged into a
+second entry, newest values first, which reaches the arbiter one cycle after
+the first. Both clear only while ``fc_link_up`` is low.

@@ -705,7 +705,10 @@ Rules:
   reset and discarded, and never answer a later request.
 * Link down takes effect, and ends, one cycle after ``fc_link_up`` changes.
   The DLL delivers no TLP beat in the first cycle of link up. An InitFC
-  strobe may come in that cycle.
+  strobe may come in that cycle, also while the block is still leaving
+  ``rst_n``, and is kept. After ``rst_n`` the first ``fc_limit_valid`` comes
+  no earlier than the second rising edge of ``clk`` that samples ``rst_n``
+  high, because the strobe register leaves reset with ``rst_n`` itself.
 * A received TLP cut short by link down is discarded with no trace.
 * The first cycle after each reset ends accepts a transfer on every port.
 * At FLR every tag in use is retired, reads still queued included. A read
