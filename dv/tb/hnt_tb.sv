@@ -3045,6 +3045,7 @@ module hnt_tb;
         bit handled;
         run_directed_test(test_name, handled);
         if (!handled) run_review_test(test_name, handled);
+        if (!handled) run_review2_test(test_name, handled);
         if (!handled) tb_fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -3065,5 +3066,6 @@ module hnt_tb;
   // DIRECTED DESIGN-REVIEW TESTS
 `include "hnt_tb_directed.svh"
 `include "hnt_tb_review.svh"
+`include "hnt_tb_review2.svh"
 
 endmodule
