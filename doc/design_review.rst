@@ -6,7 +6,8 @@ requirements and the plan. Each finding below is a case that failed on the
 plan as first written, with the fix now built into the design. A second
 reading of the plan later added the cases R-1 to R-6, and a review of the
 design as built (after the first release of all eight units) added AB-1 to
-AB-7. The last column names the test or run that covers the case, or says that
+AB-7. A second review of the design as built, made after the changes for those
+cases, added the NR cases. The last column names the test or run that covers the case, or says that
 none does yet. A test listed in the known issues still fails on the design.
 
 .. list-table::
@@ -217,3 +218,103 @@ none does yet. A test listed in the known issues still fails on the design.
      - Reads taken while Bus Master Enable is low are counted and aborted, as
        writes are.
      - Top test ``ab7_bme_read_abort``.
+   * - NR-1
+     - The log is filled by 256 reads of 8 bytes at offset 0x3C (two lines each)
+       while read data is held back, and each is answered by one completion, two
+       per beat. Delivery starts and 100 new reads of the same kind take the
+       freed lines and are answered back to back while the first batch is still
+       being read out. Four lines can arrive per cycle, but the write buffer
+       drains only into banks that hold a free line and that the reader is not
+       using. When the free lines sit in two banks the buffer overflows and
+       lines are lost, and the receive side cannot stall.
+     - high
+     - open
+     - Top test ``nr1_line_burst``, whose second phase gathers the free lines
+       into two banks and fails (known issue). Unit test ``tag_cpl_bank_burst``.
+   * - NR-2
+     - An InitFC strobe in the first cycle of link up is lost when that cycle
+       comes right after ``rst_n``, so the block has no partner limits and
+       sends nothing.
+     - high
+     - see below
+     - Top test ``nr2_initfc_first_cycle`` (link up 1 to 5 cycles after
+       ``rst_n`` and after a link down), which fails for link up at the first
+       or second edge after ``rst_n`` (known issue).
+   * - NR-3
+     - Read B waits behind a slow read A of the same stream. B's first
+       completion is good and its second has CA status (or B is an aborted
+       placeholder). If B's tag were freed at the failure, a later read C could
+       get it while B's lines are still to be read out.
+     - high
+     - A read failed by UR or CA, and an aborted read, keep the tag until the
+       last beat is accepted, and only the quarantine is skipped. The design
+       already did so, and the architecture text is corrected.
+     - Top test ``nr3_ca_reuse`` (200 reads turn the tags over while B waits,
+       then a full log of reads is granted). Unit test ``tag_cpl_held_tags``.
+   * - NR-4
+     - A 64 KB read accepted while Bus Master Enable is low becomes one aborted
+       placeholder of 1,025 beats. If it reserved a line per chunk it would
+       need more lines than the log has and would never be granted.
+     - high
+     - An aborted read reserves no log lines, and its beat count reaches
+       1,025.
+     - Top test ``nr4_bme_low_64k``. Unit test ``tag_cpl_held_tags``.
+   * - NR-5
+     - Completions were to be checked against the current ``ro_en`` and
+       ``ns_en``, so a read outstanding across a change of either would fail.
+     - medium
+     - Each completion is checked against the attributes its read TLP carried,
+       which the design already stores with the tag.
+     - Top test ``nr5_attr_change``.
+   * - NR-6
+     - Reads and writes queue behind a request that waits for a tag when Bus
+       Master Enable clears, and it is set again before they reach the split.
+       They would then be sent although they were accepted before the clear.
+     - medium
+     - Every request not yet split when Bus Master Enable clears, and every
+       request accepted while it is low, is aborted at the split, even if Bus
+       Master Enable has been set again.
+     - Top test ``nr6_bme_toggle_queued``. Unit tests ``tx_req_bme_queued_1``
+       and ``tx_req_bme_queued_2``.
+   * - NR-7
+     - A 4 KB write at MPS 256 is cut by a Bus Master Enable clear after two of
+       its 16 TLPs, and its remaining data is discarded. A read or message
+       accepted after its last beat would wait for the 14 dropped TLPs for
+       good.
+     - high
+     - Write TLPs dropped by an abort count as queued for the order of later
+       reads and messages.
+     - Top test ``nr7_abort_then_read``. Unit tests ``tx_req_abort_order_1``
+       and ``tx_req_abort_order_2``.
+   * - NR-8
+     - Two TLPs of one queue paired in a beat could be sent with the header
+       credit of only one of them.
+     - high
+     - None needed. A second TLP of the same queue pairs only with header
+       credit for both and their summed data credits.
+     - Unit tests ``tx_arb_pairs_*``.
+   * - NR-9
+     - A beat with two starts (a read and a 1-DW completion, released from
+       withheld credits while ``tx_wait`` is high) is held when
+       ``fc_link_up`` falls.
+     - medium
+     - The held beat drops every start it carries, ``tx_valid`` falls when no
+       lane is left, and no read is reported sent for a dropped read, so the
+       read counts as cut by the link down.
+     - Top test ``nr9_link_down_held_pair``. Unit tests
+       ``tx_arb_link_down_1`` and ``tx_arb_link_down_2``.
+   * - NR-10
+     - A read chosen but held by ``tx_wait`` when FLR retires its tag is sent
+       later. Its quarantine, counted from the FLR, can end before one timeout
+       period after the send.
+     - low
+     - A retired tag restarts its quarantine when its read is reported sent.
+     - Unit test ``tag_cpl_flr_send``.
+   * - NR-12
+     - An application message is accepted while the write TLPs ahead of it are
+       still being formed, so it waits, and FLR or link down begins.
+     - medium
+     - An application message accepted but not yet queued is dropped, like
+       queued TLPs that have not started.
+     - Top test ``nr12_flr_msg_wait``. Unit tests ``msg_err_random_1`` and
+       ``msg_err_random_2``.
