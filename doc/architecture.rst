@@ -392,9 +392,12 @@ drained just before the failure is counted two cycles after its drain, so
 the count the reader sees is final. A read that fails by a
 mismatch, poisoned data, a malformed part or a completion before it was sent
 is quarantined like a timed-out one, because later parts of it may still
-arrive. UR or CA status and aborted placeholders free the tag at
-once. A tag and its reservation are freed when the read's last beat is
-accepted on the read-data port.
+arrive. A read failed by UR or CA status and an aborted placeholder are not
+quarantined. A tag and its reservation are freed only when the read's last
+beat is accepted on the read-data port, failed and aborted reads included, so
+a tag never changes owner while the reader still follows its chain. A
+placeholder reserves no lines and its beat count runs to 1,025 (64 KB that
+starts inside a chunk).
 
 The buffer depth and the drain of four lines a cycle are not proved to
 suffice. Overflow needs more than four line writes a cycle for several

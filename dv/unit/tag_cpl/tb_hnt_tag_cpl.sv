@@ -33,6 +33,8 @@ module tb_hnt_tag_cpl;
     bit     ns;
     bit     fail;  // expected to deliver error beats
     bit     complete;
+    bit     delivered;  // last beat accepted
+    bit     retired;  // dropped by a function reset
     bit     stamp_valid;
     longint stamp_cycle;
     int     beats_done;
@@ -353,6 +355,13 @@ module tb_hnt_tag_cpl;
       end
       if (tag_owner[t.tag] != null && !tag_owner[t.tag].complete && !tag_owner[t.tag].fail) begin
         $error("tag %0d granted while TLP %0d still waits for data", t.tag, tag_owner[t.tag].index);
+        errors++;
+      end
+      // Every read keeps its tag until its last beat is accepted, failed and
+      // aborted ones included, unless a function reset retired it
+      if (tag_owner[t.tag] != null && !tag_owner[t.tag].delivered && !tag_owner[t.tag].retired) begin
+        $error("tag %0d granted before the last beat of TLP %0d was accepted", t.tag,
+               tag_owner[t.tag].index);
         errors++;
       end
       tag_owner[t.tag] = t;
@@ -737,6 +746,7 @@ module tb_hnt_tag_cpl;
     end
     if (t.beats_done == beats) begin
       t.done_cycle = cycle;
+      t.delivered  = 1'b1;
       void'(stream_q[s].pop_front());
       active_stream = -1;
     end
@@ -833,6 +843,9 @@ module tb_hnt_tag_cpl;
   task automatic forget_all();
     req_q.delete();
     for (int s = 0; s < NumStreams; s++) begin
+      for (int i = 0; i < stream_q[s].size(); i++) begin
+        stream_q[s][i].retired = 1'b1;
+      end
       stream_q[s].delete();
       req_failed[s] = 1'b0;
     end
@@ -1928,6 +1941,154 @@ module tb_hnt_tag_cpl;
     wait_drained(100000);
   endtask
 
+  // Failed and aborted reads keep their tags until the last beat is accepted,
+  // and an aborted read takes no log lines
+  task automatic test_held_tags();
+    tlp_c slow;
+    tlp_c t;
+    tlp_c full[$];
+    tlp_c big;
+    cpl_c parts[$];
+    int   waited;
+    rcb          = 64;
+    random_order = 1'b0;
+
+    // CA, UR and aborted reads wait behind a slow read of their stream
+    add_request(64'h2_0000, 256, 0, 512, 1'b0);
+    slow      = last_req();
+    slow.lost = 1'b1;
+    add_request(64'h2_1000, 128, 0, 512, 1'b0);
+    t      = last_req();
+    t.lost = 1'b1;
+    t.fail = 1'b1;
+    wait_sent(t);
+    parts.delete();
+    split_tlp(t, 64, 1, parts);
+    link_q.push_back(parts[0]);
+    link_q.push_back(make_status_cpl(t, CplCa));
+    add_request(64'h2_2010, 100, 0, 512, 1'b0);
+    t      = last_req();
+    t.lost = 1'b1;
+    t.fail = 1'b1;
+    wait_sent(t);
+    link_q.push_back(make_status_cpl(t, CplUr));
+    add_placeholder(64'h2_3020, 5000, 0);
+
+    // new reads on the other streams turn the free tags over meanwhile
+    for (int i = 0; i < 60; i++) begin
+      add_request(64'h2_8000 + 64 * i, 64, 1 + i % 3, 512, 1'b0);
+    end
+    wait_all_granted(3000);
+    wait_cycles(300);
+    parts.delete();
+    split_tlp(slow, 64, 1, parts);
+    foreach (parts[i]) begin
+      link_q.push_back(parts[i]);
+    end
+    wait_drained(5000);
+
+    // a 64 KB placeholder of 1,025 beats is granted while every line is reserved
+    for (int i = 0; i < 8; i++) begin
+      add_request(64'h4_0000 + 4096 * i, 4096, 3, 4096, 1'b0);
+      t      = last_req();
+      t.lost = 1'b1;
+      full.push_back(t);
+    end
+    wait_all_granted(2000);
+    add_placeholder(64'h5_003f, 65536, 2);
+    big = last_req();
+    wait_all_granted(200);
+    waited = 0;
+    while (!big.delivered) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4000) begin
+        $fatal(1, "placeholder delivered %0d of 1025 beats", big.beats_done);
+      end
+    end
+    if (big.beats_done != 1025) begin
+      $error("placeholder delivered %0d beats, expected 1025", big.beats_done);
+      errors++;
+    end
+    foreach (full[i]) begin
+      parts.delete();
+      split_tlp(full[i], 64, 2, parts);
+      foreach (parts[j]) begin
+        link_q.push_back(parts[j]);
+      end
+    end
+    wait_drained(20000);
+  endtask
+
+  // A read chosen before a function reset and sent after it restarts the
+  // quarantine of its retired tag at the send
+  task automatic test_flr_send();
+    tlp_c   held;
+    tlp_c   fresh[$];
+    longint reuse_cycle;
+    longint period;
+    period                     = (425000 >> TimeoutShift) - 1;
+    cfg_next.cpl_timeout_dis   = 1'b0;
+    cfg_next.cpl_timeout_range = 4'h0;
+    host_latency               = 10;
+    random_order               = 1'b0;
+    wait_cycles(5);
+
+    add_request(64'h6_0000, 64, 0, 512, 1'b0);
+    held         = last_req();
+    held.no_send = 1'b1;
+    held.lost    = 1'b1;
+    held.fail    = 1'b1;
+    wait_granted(held);
+    wait_cycles(4);
+
+    req_enable = 1'b0;
+    @(posedge clk);
+    #1;
+    fn_reset = 1'b1;
+    forget_all();
+    wait_cycles(30);
+    #1;
+    fn_reset   = 1'b0;
+    req_enable = 1'b1;
+
+    // the read leaves well inside the quarantine that the reset started
+    wait_cycles(int'(period));
+    sent_q.push_back(held.tag);
+    sent_at.push_back(cycle);
+    while (held.sent_cycle == 0) begin
+      @(posedge clk);
+    end
+
+    // short reads keep the tags turning over until the quarantine has ended
+    while (cycle < held.sent_cycle + 4 * period) begin
+      // few reads at a time, so that none of them times out
+      if (outstanding() < 16) begin
+        add_request(64'h7_0000 + 64 * (fresh.size() % 1024), 64, fresh.size() % 4, 512, 1'b0);
+        fresh.push_back(last_req());
+      end
+      @(posedge clk);
+    end
+    wait_drained(5000);
+
+    reuse_cycle = -1;
+    foreach (fresh[i]) begin
+      if (fresh[i].tag == held.tag && reuse_cycle < 0) begin
+        reuse_cycle = fresh[i].grant_cycle;
+      end
+    end
+    $display("tag %0d sent %0d cycles after the reset, reused %0d cycles after the send", held.tag,
+             held.sent_cycle, reuse_cycle - held.sent_cycle);
+    if (reuse_cycle < 0) begin
+      $error("tag %0d never reused after its quarantine", held.tag);
+      errors++;
+    end else if (reuse_cycle < held.sent_cycle + 2 * period) begin
+      $error("tag %0d reused %0d cycles after its read was sent", held.tag,
+             reuse_cycle - held.sent_cycle);
+      errors++;
+    end
+  endtask
+
   task automatic run_test(string name);
     if (name == "dr1") begin
       test_dr1();
@@ -1961,6 +2122,10 @@ module tb_hnt_tag_cpl;
       test_reset_grant(delay);
     end else if (name == "errors") begin
       test_errors();
+    end else if (name == "held_tags") begin
+      test_held_tags();
+    end else if (name == "flr_send") begin
+      test_flr_send();
     end else if (name == "lines") begin
       test_lines();
     end else if (name == "rid_change") begin
