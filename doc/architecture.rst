@@ -343,7 +343,9 @@ read data per stream in request order. The check forwards the effect of every
 older in-flight completion of the same tag, lane 0 of a beat before lane 1.
 Completion timers start at ``rd_sent_*``, which must come at least one cycle
 after the tag's grant, since the grant is recorded in the cycle after the
-handshake.
+handshake. A read chosen before a function reset may still be sent after it.
+Its retired tag starts no timer but restarts its quarantine at the send,
+because completions for it may come up to a timeout later.
 
 Each tag keeps the Requester ID that its read TLP carries, which the read
 engine gives with the tag request (``requester_id`` of ``hnt_tag_req_t``),

@@ -269,10 +269,18 @@ module hnt_tag_table
         end
 
         // read sent
+        // A read chosen before a function reset may leave after it. Its
+        // retired tag then counts the quarantine again from the send, because
+        // completions for it can come up to a timeout later.
         for (int slot = 0; slot < Lanes; slot++) begin
-          if (rd_sent_valid_i[slot] && rd_sent_tag_i[slot] == tag_t'(t) && live_o[t] && !sent_o[t]) begin
-            sent_o[t]  <= 1'b1;
-            timer_q[t] <= '0;
+          if (rd_sent_valid_i[slot] && rd_sent_tag_i[slot] == tag_t'(t)) begin
+            if (live_o[t] && !sent_o[t]) begin
+              sent_o[t]  <= 1'b1;
+              timer_q[t] <= '0;
+            end else if (!live_o[t] && quar_o[t]) begin
+              quar_o[t]  <= 1'b1;
+              timer_q[t] <= '0;
+            end
           end
         end
 
