@@ -401,10 +401,14 @@ a tag never changes owner while the reader still follows its chain. A
 placeholder reserves no lines and its beat count runs to 1,025 (64 KB that
 starts inside a chunk).
 
-The buffer depth and the drain of four lines a cycle are not proved to
-suffice. Overflow needs more than four line writes a cycle for several
-cycles while the free lines sit in fewer than four banks, and an assertion
-flags it. Error events leave on the lane where the completion ends.
+The buffer depth and the drain of four lines a cycle do not suffice in every
+case. The drain writes at most one line per bank a cycle, and only into banks
+that hold a free line and that the reader leaves open (it may hold two back).
+When fewer than six banks qualify, completions of 8 bytes across a line
+boundary at two a beat bring four lines a cycle, more than leave, and the
+buffer overflows after a few cycles. An assertion flags it. The free lines
+can be gathered into few banks by the timing of completions, because the
+first bank tried turns by one every cycle. Error events leave on the lane where the completion ends.
 
 Configuration control
 ---------------------

@@ -2089,6 +2089,53 @@ module tb_hnt_tag_cpl;
     end
   endtask
 
+  // Free lines left in two banks only, then a burst of two-line completions
+  // at two a beat. Lines that arrive every eight cycles all find the same
+  // first free bank, so the fill uses up six banks one after the other.
+  task automatic test_bank_burst();
+    tlp_c head;
+    tlp_c fill [$];
+    tlp_c burst[$];
+    cpl_c parts[$];
+    rcb          = 64;
+    random_order = 1'b0;
+
+    // an unanswered read holds stream 1 back, so its lines stay in the log
+    add_request(64'hc0_0000, 64, 1, 512, 1'b0);
+    head      = last_req();
+    head.lost = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      add_request(64'hc1_0000 + 4096 * i, 4096, 1, 4096, 1'b0);
+      fill.push_back(last_req());
+      fill[i].lost = 1'b1;
+    end
+    wait_all_granted(2000);
+    wait_cycles(20);
+    foreach (fill[i]) begin
+      parts.delete();
+      split_tlp(fill[i], 64, 1, parts);
+      foreach (parts[j]) begin
+        link_q.push_back(parts[j]);
+        wait_cycles(8);
+      end
+    end
+
+    // 8-byte reads across a line boundary, each answered by one completion
+    for (int i = 0; i < 24; i++) begin
+      add_request(64'hc8_003c + 128 * i, 8, 0, 512, 1'b0);
+      burst.push_back(last_req());
+      burst[i].lost = 1'b1;
+    end
+    wait_all_granted(200);
+    wait_cycles(20);
+    foreach (burst[i]) begin
+      link_q.push_back(make_cpl(burst[i], burst[i].addr, 8, 8));
+    end
+    wait_cycles(100);
+    link_q.push_back(make_cpl(head, head.addr, 64, 64));
+    wait_drained(20000);
+  endtask
+
   task automatic run_test(string name);
     if (name == "dr1") begin
       test_dr1();
@@ -2126,6 +2173,8 @@ module tb_hnt_tag_cpl;
       test_held_tags();
     end else if (name == "flr_send") begin
       test_flr_send();
+    end else if (name == "bank_burst") begin
+      test_bank_burst();
     end else if (name == "lines") begin
       test_lines();
     end else if (name == "rid_change") begin
