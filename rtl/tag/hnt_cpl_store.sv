@@ -218,6 +218,7 @@ module hnt_cpl_store
   // of a read that has failed or ended takes a line too, which goes back to
   // its bank a cycle later.
   localparam int unsigned RankW = BankW + 1;
+  localparam int unsigned DrainIdxW = $clog2(DrainMax);
 
   logic   [   BankW-1:0]             rr_q;
   logic   [   Banks-1:0]             avail;
@@ -291,10 +292,12 @@ module hnt_cpl_store
     end
   end
 
+  // A bank writes only when its rank is below DrainMax, so the low bits of
+  // the rank are enough to pick its line and stay inside head_data
   always_ff @(posedge clk) begin
     for (int b = 0; b < Banks; b++) begin
       bank_addr_o[b]  <= pick_q[b];
-      bank_wdata_o[b] <= head_data[rank[b][BankW-1:0]];
+      bank_wdata_o[b] <= head_data[rank[b][DrainIdxW-1:0]];
     end
   end
 
@@ -478,6 +481,8 @@ module hnt_cpl_store
   write_not_on_read_next :
   assert property (@(posedge clk) disable iff (!rst_n) (take & rd_busy_next_i) == '0);
   for (genvar b = 0; b < Banks; b++) begin : g_take
+    take_rank_in_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) take[b] |-> 32'(rank[b]) < DrainMax);
     take_is_free :
     assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
       take[b] |-> free_q[b][pick_q[b]]);
