@@ -343,7 +343,9 @@ read data per stream in request order. The check forwards the effect of every
 older in-flight completion of the same tag, lane 0 of a beat before lane 1.
 Completion timers start at ``rd_sent_*``, which must come at least one cycle
 after the tag's grant, since the grant is recorded in the cycle after the
-handshake.
+handshake. A read chosen before a function reset may still be sent after it.
+Its retired tag starts no timer but restarts its quarantine at the send,
+because completions for it may come up to a timeout later.
 
 Each tag keeps the Requester ID that its read TLP carries, which the read
 engine gives with the tag request (``requester_id`` of ``hnt_tag_req_t``),
@@ -392,14 +394,21 @@ drained just before the failure is counted two cycles after its drain, so
 the count the reader sees is final. A read that fails by a
 mismatch, poisoned data, a malformed part or a completion before it was sent
 is quarantined like a timed-out one, because later parts of it may still
-arrive. UR or CA status and aborted placeholders free the tag at
-once. A tag and its reservation are freed when the read's last beat is
-accepted on the read-data port.
+arrive. A read failed by UR or CA status and an aborted placeholder are not
+quarantined. A tag and its reservation are freed only when the read's last
+beat is accepted on the read-data port, failed and aborted reads included, so
+a tag never changes owner while the reader still follows its chain. A
+placeholder reserves no lines and its beat count runs to 1,025 (64 KB that
+starts inside a chunk).
 
-The buffer depth and the drain of four lines a cycle are not proved to
-suffice. Overflow needs more than four line writes a cycle for several
-cycles while the free lines sit in fewer than four banks, and an assertion
-flags it. Error events leave on the lane where the completion ends.
+The buffer depth and the drain of four lines a cycle do not suffice in every
+case. The drain writes at most one line per bank a cycle, and only into banks
+that hold a free line and that the reader leaves open (it may hold two back).
+When fewer than six banks qualify, completions of 8 bytes across a line
+boundary at two a beat bring four lines a cycle, more than leave, and the
+buffer overflows after a few cycles. An assertion flags it. The free lines
+can be gathered into few banks by the timing of completions, because the
+first bank tried turns by one every cycle. Error events leave on the lane where the completion ends.
 
 Configuration control
 ---------------------

@@ -716,7 +716,9 @@ Rules:
   completion is retired too, since later parts may still arrive.
 * A read tag retired by timeout, FLR or link down stays out of use for one
   further timeout period (the longest range when timeouts are disabled), and
-  completions for it are dropped without an error meanwhile.
+  completions for it are dropped without an error meanwhile. A read chosen
+  before a function reset and sent after it restarts the quarantine of its
+  retired tag at the send.
 
 Messages
 --------
