@@ -236,10 +236,12 @@ none does yet. A test listed in the known issues still fails on the design.
        comes right after ``rst_n``, so the block has no partner limits and
        sends nothing.
      - high
-     - see below
+     - The register of the credit input leaves reset with ``rst_n`` itself and
+       keeps every strobe that comes while link reset is high, the first one
+       and the newest later one. The specification gives the earliest strobe
+       after ``rst_n`` (its second sampling edge).
      - Top test ``nr2_initfc_first_cycle`` (link up 1 to 5 cycles after
-       ``rst_n`` and after a link down), which fails for link up at the first
-       or second edge after ``rst_n`` (known issue).
+       ``rst_n`` and after a link down).
    * - NR-3
      - Read B waits behind a slow read A of the same stream. B's first
        completion is good and its second has CA status (or B is an aborted
@@ -310,6 +312,16 @@ none does yet. A test listed in the known issues still fails on the design.
      - low
      - A retired tag restarts its quarantine when its read is reported sent.
      - Unit test ``tag_cpl_flr_send``.
+   * - NR-11
+     - The receive target did not say how the 64-byte completions are aligned.
+       A 64-byte completion at offset 0x20 touches two log lines and is read
+       out in two beats, so such a stream cannot reach 40 bytes per cycle.
+     - low
+     - The receive target is stated for completions of 64-byte aligned reads,
+       which is how NVMe queues and data buffers are laid out. Unaligned
+       completions are legal and delivered at up to one line per cycle.
+     - Top test ``rx_throughput`` (aligned reads, in order and in random tag
+       order).
    * - NR-12
      - An application message is accepted while the write TLPs ahead of it are
        still being formed, so it waits, and FLR or link down begins.
