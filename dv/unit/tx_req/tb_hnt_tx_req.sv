@@ -83,12 +83,20 @@ module tb_hnt_tx_req;
   always #5 clk = ~clk;
 
   // MODEL OBJECTS
+  // Outcome a directed case requires of a request
+  typedef enum int {
+    WantAny,
+    WantAbort,  // aborted before its first TLP
+    WantSent    // every TLP sent
+  } want_e;
+
   // One piece of a split, as the specification places it
   class piece_c;
     longint unsigned addr;
     int unsigned     len;
     int unsigned     off;  // first byte inside the request
     int unsigned     last_beat;  // data beat of the request holding the last byte
+    int unsigned     ord;  // write TLPs whose last byte was taken, this one included
   endclass
 
   class wr_c;
@@ -108,6 +116,7 @@ module tb_hnt_tx_req;
     rid_t            rid;
     bit              hold;  // data held back by a directed case
     int unsigned     limit;  // beats the driver may send
+    want_e           want;
   endclass
 
   class rd_c;
@@ -125,6 +134,7 @@ module tb_hnt_tx_req;
     bit              ns_en;
     rid_t            rid;
     bit              placeholder;
+    want_e           want;
   endclass
 
   class np_want_c;
@@ -237,6 +247,7 @@ module tb_hnt_tx_req;
   int unsigned w_taken;  // model: write TLPs whose last byte was taken
   int unsigned p_eops;  // write TLPs handed over
   int unsigned p_sops;  // write TLPs whose start beat was handed over
+  int unsigned rd_started_mark;  // highest mark of a read with a TLP sent
 
   // Message port, as the message unit drives it. A message is accepted with a one-cycle
   // pulse, waits, and is queued in a cycle with release high and the Msg queue taking it.
@@ -247,6 +258,8 @@ module tb_hnt_tx_req;
   bit msg_offer;  // accept a message in the next cycle
   wr_c msg_after;  // accept a message in the cycle after this write's last beat
   int unsigned msg_w_mark;  // write TLPs whose last byte was taken before the message
+  bit msg_pend;  // accepted and not yet queued
+  int unsigned msg_done_mark;  // mark of the last message queued
   bit msg_queued;  // queued at the last rising edge
   bit msg_expect_wait;  // a directed message must find its write TLP not yet queued
   int unsigned n_msgs;
@@ -444,8 +457,15 @@ module tb_hnt_tx_req;
       n_aborted_wr++;
       // pieces never sent count as queued for the read-behind-write check
       p_eops += w.pieces.size() - w.got;
+      p_sops += w.pieces.size() - w.got;
       if (!allow_abort) fail($sformatf("write %0d: aborted", w.idx));
+      if (w.want == WantSent)
+        fail($sformatf("write %0d: aborted, it was accepted with bme set", w.idx));
+      if (w.want == WantAbort && w.got != 0)
+        fail($sformatf("write %0d: %0d TLPs sent before its abort", w.idx, w.got));
       if (w.got == w.pieces.size()) fail($sformatf("write %0d: aborted after its last TLP", w.idx));
+    end else if (w.want == WantAbort) begin
+      fail($sformatf("write %0d: not aborted", w.idx));
     end else if (relaxed && covered(w.pieces) != w.len) begin
       fail($sformatf("write %0d: done after %0d of %0d bytes", w.idx, covered(w.pieces), w.len));
     end else if (w.got != w.pieces.size()) begin
@@ -492,6 +512,10 @@ module tb_hnt_tx_req;
     if (t.aborted) begin
       n_placeholders++;
       if (!allow_abort) fail($sformatf("read %0d: placeholder", r.idx));
+      if (r.want == WantSent)
+        fail($sformatf("read %0d: placeholder, it was accepted with bme set", r.idx));
+      if (r.want == WantAbort && r.got != 0)
+        fail($sformatf("read %0d: %0d TLPs sent before its placeholder", r.idx, r.got));
       if (relaxed) begin
         if (t.addr != r.addr + longint'(covered(
                 r.pieces
@@ -520,6 +544,8 @@ module tb_hnt_tx_req;
       return;
     end
     piece = r.pieces[r.got];
+    if (r.want == WantAbort) fail($sformatf("read %0d: TLP sent, it must be aborted", r.idx));
+    if (r.got == 0 && r.w_mark > rd_started_mark) rd_started_mark = r.w_mark;
     r.got++;
     if (t.addr != piece.addr || t.len != 17'(piece.len) || t.last != (relaxed ? (covered(
             r.pieces
@@ -586,6 +612,31 @@ module tb_hnt_tx_req;
       if (wr_open[i].got < wr_open[i].pieces.size()) begin
         piece_c piece;
         piece = wr_open[i].pieces[wr_open[i].got];
+        // Against the marks of reads and messages, by TLP, so write TLPs dropped by an abort
+        // impose nothing
+        if (piece.ord <= rd_started_mark)
+          fail($sformatf(
+               "write %0d: TLP at %0h (write TLP %0d) queued after a read accepted behind it",
+               wr_open[i].idx,
+               piece.addr,
+               piece.ord
+               ));
+        if (msg_pend && piece.ord > msg_w_mark)
+          fail($sformatf(
+               "write %0d: TLP at %0h (write TLP %0d) queued ahead of a message with mark %0d",
+               wr_open[i].idx,
+               piece.addr,
+               piece.ord,
+               msg_w_mark
+               ));
+        if (!msg_pend && piece.ord <= msg_done_mark)
+          fail($sformatf(
+               "write %0d: TLP at %0h (write TLP %0d) queued after a message with mark %0d",
+               wr_open[i].idx,
+               piece.addr,
+               piece.ord,
+               msg_done_mark
+               ));
         if (wr_open[i].beats_sent <= piece.last_beat)
           fail($sformatf(
                "write %0d: TLP at %0h handed over with %0d data beats taken, its last is beat %0d",
@@ -622,7 +673,10 @@ module tb_hnt_tx_req;
         w = wr_data_q[0];
         if (wr_data_last != (w.beats_sent == w.beats - 1)) fail("driver: last flag");
         foreach (w.pieces[i]) begin
-          if (w.pieces[i].last_beat == w.beats_sent) w_taken++;
+          if (w.pieces[i].last_beat == w.beats_sent) begin
+            w_taken++;
+            w.pieces[i].ord = w_taken;
+          end
         end
         w.beats_sent++;
         if (w.beats_sent == w.beats) begin
@@ -683,6 +737,7 @@ module tb_hnt_tx_req;
       msg_queued = 1'b0;
       if (msg_accept) begin
         msg_w_mark = w_taken;
+        msg_pend = 1'b1;
         msg_accept_cycle = cycles;
         if (p_sops < w_taken) n_msgs_waited++;
         else if (msg_expect_wait) fail("directed message: its write TLP was queued already");
@@ -690,15 +745,18 @@ module tb_hnt_tx_req;
       end
       if (msg_wait && msg_release && msg_take) begin
         msg_queued = 1'b1;
+        msg_pend = 1'b0;
+        msg_done_mark = msg_w_mark;
         n_msgs++;
         msg_held = cycles - msg_accept_cycle;
-        if (p_sops < msg_w_mark)
+        // By count only with no abort under way, since an aborted write's done may follow
+        if (!allow_abort && p_sops < msg_w_mark)
           fail($sformatf(
                "message queued after %0d write TLPs, %0d had their last byte taken before it",
                p_sops,
                msg_w_mark
                ));
-        if (p_sops > msg_w_mark)
+        if (!allow_abort && p_sops > msg_w_mark)
           fail($sformatf(
                "message queued after %0d write TLPs, only %0d had their last byte taken before it",
                p_sops,
@@ -1222,6 +1280,187 @@ module tb_hnt_tx_req;
     check_order = 1'b1;
   endtask
 
+  // A read waits for a tag that is not given, with two reads queued behind it while bme is
+  // set. Bus Master Enable is cleared and set again before the queued reads reach the split.
+  // The waiting read and both queued reads are aborted, and a read accepted after bme is set
+  // again is sent.
+  task automatic bme_queued_rd_case();
+    rd_c         waiting;
+    rd_c         queued       [2];
+    rd_c         after;
+    int unsigned n;
+    int unsigned placeholders;
+    allow_abort  = 1'b1;
+    np_ready_pm  = 1000;
+    tag_ready_pm = 0;
+    placeholders = n_placeholders;
+    waiting      = new_read(64'h0000_0000_7200_0010, 1 + $urandom % 5000);
+    waiting.want = WantAbort;
+    rd_todo.push_back(waiting);
+    n = 0;
+    while (!tag_req_valid) begin
+      @(posedge clk);
+      if (++n > 200) $fatal(1, "bme queued read case: no tag request");
+    end
+    foreach (queued[i]) begin
+      queued[i]      = new_read(64'h0000_0000_7300_0000 + 64'h10_0000 * i, 1 + $urandom % 3000);
+      queued[i].want = WantAbort;
+      rd_todo.push_back(queued[i]);
+    end
+    n = 0;
+    while (rd_todo.size() != 0) begin
+      @(posedge clk);
+      if (++n > 200) $fatal(1, "bme queued read case: queued reads not accepted");
+    end
+    repeat ($urandom % 6) @(posedge clk);
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0, WithdrawAdopt);
+    repeat (1 + $urandom % 8) @(posedge clk);
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    after      = new_read(64'h0000_0000_7400_0000, 1 + $urandom % 3000);
+    after.want = WantSent;
+    rd_todo.push_back(after);
+    repeat ($urandom % 20) @(posedge clk);
+    tag_ready_pm = 1000;
+    wait_quiet(20000);
+    if (n_placeholders != placeholders + 3)
+      fail($sformatf("bme queued read case: %0d placeholders, want 3", n_placeholders - placeholders
+           ));
+    if (after.got != after.pieces.size()) fail("bme queued read case: the later read was not sent");
+    allow_abort = 1'b0;
+  endtask
+
+  // The same for writes. The discard of an aborted write whose data is held back stalls the
+  // aborts behind it, so a write accepted after bme is set again reaches the split and waits
+  // there with two more queued behind it. Bus Master Enable is cleared and set again before
+  // the queued writes reach the split. All three are aborted, and a write accepted after bme
+  // is set again is sent.
+  task automatic bme_queued_wr_case();
+    wr_c         stall   [3];
+    wr_c         queued  [3];
+    wr_c         after;
+    int unsigned n;
+    int unsigned aborted;
+    allow_abort = 1'b1;
+    p_ready_pm  = 1000;
+    data_pm     = 1000;
+    aborted     = n_aborted_wr;
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0);
+    foreach (stall[i]) begin
+      stall[i]      = new_write(64'h0000_0000_7500_0000 + 64'h10_0000 * i, 1000 + $urandom % 3000);
+      stall[i].want = WantAbort;
+      if (i == 0) stall[i].limit = 0;
+      wr_todo.push_back(stall[i]);
+    end
+    n = 0;
+    while (wr_todo.size() != 0) begin
+      @(posedge clk);
+      if (++n > 200) $fatal(1, "bme queued write case: aborted writes not accepted");
+    end
+    repeat (10) @(posedge clk);
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    foreach (queued[i]) begin
+      queued[i]      = new_write(64'h0000_0000_7600_0000 + 64'h10_0000 * i, 1 + $urandom % 3000);
+      queued[i].want = WantAbort;
+      wr_todo.push_back(queued[i]);
+    end
+    n = 0;
+    while (wr_todo.size() != 0) begin
+      @(posedge clk);
+      if (++n > 200) $fatal(1, "bme queued write case: writes behind the stall not accepted");
+    end
+    repeat ($urandom % 6) @(posedge clk);
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0, WithdrawAdopt);
+    repeat (1 + $urandom % 8) @(posedge clk);
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    after      = new_write(64'h0000_0000_7700_0000, 1 + $urandom % 3000);
+    after.want = WantSent;
+    wr_todo.push_back(after);
+    repeat ($urandom % 20) @(posedge clk);
+    @(negedge clk);
+    stall[0].limit = stall[0].beats;
+    wait_quiet(50000);
+    if (n_aborted_wr != aborted + 6)
+      fail($sformatf("bme queued write case: %0d writes aborted, want 6", n_aborted_wr - aborted));
+    allow_abort = 1'b0;
+  endtask
+
+  // A write at MPS 256 is aborted after its first TLPs and its remaining data is discarded.
+  // Bus Master Enable is set again, and a read and a message are accepted after the write's
+  // last beat. The dropped TLPs count as queued, so neither waits for them.
+  task automatic abort_order_case(int unsigned len);
+    wr_c         w;
+    rd_c         r;
+    int unsigned n;
+    int unsigned queued;
+    int unsigned tlps;
+    bit          adopted;
+    set_cfg(Size256, Size512, 1'b0, 1'b0, 16'h0d02, 1'b1);
+    allow_abort  = 1'b1;
+    check_order  = 1'b1;
+    p_ready_pm   = 1000;
+    np_ready_pm  = 1000;
+    tag_ready_pm = 1000;
+    data_pm      = 1000;
+    msg_take_pm  = 1000;
+    w            = new_write(64'h0000_0000_7800_0000 + 64'h1000 * ($urandom % 16), len);
+    w.limit      = 8;
+    wr_todo.push_back(w);
+    n = 0;
+    while (w.got < 2) begin
+      @(posedge clk);
+      if (++n > 500) $fatal(1, "abort order case: first write TLPs not queued");
+    end
+    adopted = 1'b0;
+    fork
+      begin
+        set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0);
+        adopted = 1'b1;
+      end
+    join_none
+    repeat (4 + $urandom % 8) @(posedge clk);
+    // the TLPs already formed take their data, and the rest of the write is discarded
+    @(negedge clk);
+    w.limit = 16 + 4 * ($urandom % 3);
+    n = 0;
+    while (!adopted) begin
+      @(posedge clk);
+      if (++n > 500) $fatal(1, "abort order case: bme clear not adopted");
+    end
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    queued    = n_msgs;
+    tlps      = n_rd_tlps;
+    msg_after = w;
+    r         = new_read(64'h0000_0000_7900_0000, 1 + $urandom % 2000);
+    r.want    = WantSent;
+    @(negedge clk);
+    w.limit = w.beats;
+    n = 0;
+    while (w.beats_sent < w.beats) begin
+      @(posedge clk);
+      if (++n > 2000) $fatal(1, "abort order case: data of the aborted write not taken");
+    end
+    rd_todo.push_back(r);
+    n = 0;
+    while (n_msgs == queued || r.got == 0) begin
+      @(posedge clk);
+      if (++n > 300)
+        $fatal(
+            1,
+            "abort order case: %0d of %0d pieces sent, read %0d TLPs sent, message queued %0d",
+            w.got,
+            w.pieces.size(),
+            n_rd_tlps - tlps,
+            n_msgs - queued
+        );
+    end
+    wait_quiet(20000);
+    if (n_aborted_wr == 0) fail("abort order case: the write was not aborted");
+    $display(
+        "tx_req abort order: write of %0d bytes, %0d of %0d TLPs sent, read and message through %0d cycles after its last beat",
+        len, w.got, w.pieces.size(), n);
+    allow_abort = 1'b0;
+  endtask
+
   // Random traffic with changes under way
   task automatic cfg_traffic(int unsigned n, int unsigned changes);
     relaxed     = 1'b1;
@@ -1253,9 +1492,12 @@ module tb_hnt_tx_req;
     rd_open.delete();
     np_want.delete();
     p_bytes.delete();
-    w_taken = 0;
-    p_eops  = 0;
-    p_sops  = 0;
+    w_taken         = 0;
+    p_eops          = 0;
+    p_sops          = 0;
+    rd_started_mark = 0;
+    msg_done_mark   = 0;
+    msg_pend        = 1'b0;
     @(negedge clk);
     fn_reset = 1'b0;
     random_phase(30);
@@ -1272,6 +1514,9 @@ module tb_hnt_tx_req;
     w_taken               = 0;
     p_eops                = 0;
     p_sops                = 0;
+    rd_started_mark       = 0;
+    msg_pend              = 1'b0;
+    msg_done_mark         = 0;
     msg_random            = 1'b0;
     msg_pm                = 0;
     msg_take_pm           = 1000;
@@ -1336,6 +1581,22 @@ module tb_hnt_tx_req;
         wait_quiet(300000);
       end
       "reset": reset_case();
+      "bme_queued": begin
+        random_phase(nreq / 4);
+        wait_quiet(300000);
+        for (int unsigned i = 0; i < 4; i++) begin
+          bme_queued_rd_case();
+          bme_queued_wr_case();
+        end
+        random_phase(nreq / 4);
+        wait_quiet(300000);
+      end
+      "abort_order": begin
+        for (int unsigned i = 0; i < 6; i++)
+        abort_order_case(i < 3 ? 4096 : 1024 + $urandom % 8000);
+        random_phase(nreq / 4);
+        wait_quiet(300000);
+      end
       "msg": msg_case(nreq);
       "partial": begin
         partial_case(nreq / 10);
