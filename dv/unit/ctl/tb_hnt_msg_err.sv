@@ -710,6 +710,64 @@ module tb_hnt_msg_err;
         step();
       end
     end
+    // directed: an application message still waiting for its release when a function reset
+    // starts is dropped with the write TLPs it waits for, and the next one is sent as usual
+    for (int n = 0; n < 6; n++) begin
+      int unsigned k;
+      int unsigned sent;
+      directed_delay = 1000;
+      offer_now      = 1'b1;
+      k              = 0;
+      while (!tx_taken) begin
+        @(negedge clk);
+        step();
+        if (++k > 50) begin
+          $fatal(1, "directed message not taken");
+        end
+      end
+      repeat (1 + n * 3) begin
+        @(negedge clk);
+        step();
+      end
+      if (!msg_wait || msg_valid) begin
+        fail("directed message not waiting for its release");
+      end
+      sent           = sent_app_data + sent_app_plain;
+      directed_reset = 1 + n % 3;
+      repeat (40) begin
+        @(negedge clk);
+        step();
+        if (msg_valid) begin
+          fail("message dropped by a function reset still presented");
+        end
+      end
+      if (msg_wait) begin
+        fail("message dropped by a function reset still waiting");
+      end
+      directed_delay = n;
+      offer_now      = 1'b1;
+      k              = 0;
+      while (!tx_taken) begin
+        @(negedge clk);
+        step();
+        if (++k > 50) begin
+          $fatal(1, "message after a function reset not taken");
+        end
+      end
+      while (app_waiting) begin
+        @(negedge clk);
+        step();
+        if (++k > 100) begin
+          $fatal(1, "message after a function reset not queued");
+        end
+      end
+      if (sent_app_data + sent_app_plain != sent + 1) begin
+        fail($sformatf(
+             "%0d messages sent across a function reset, want the later one only",
+             sent_app_data + sent_app_plain - sent
+             ));
+      end
+    end
     directed_delay = -1;
     directed       = 1'b0;
 
