@@ -268,9 +268,16 @@ the function is in reset. ``hnt_tag_cpl`` gives a tag and reserves space only
 in the handshake cycle, so a withdrawn request leaves nothing behind. The read
 engine withdraws its request for a pending change of its own fields and forms
 it again under the adopted values, because an acknowledge must not wait for a
-free tag or log space. A read request records the number of
-write TLPs whose last byte was accepted so far, and its first TLP is queued
-only after that many write TLPs have been queued.
+free tag or log space.
+
+A read request records as its mark the count of write data beats accepted so
+far, this cycle's beat included. Its first tag request waits until the oldest
+write TLP not yet handed to the arbiter ends at or past the mark, or until no
+write is pending. We compare beats rather than count TLPs, so the write TLPs
+that an abort drops never hold a read. An aborted write passes stage B as one
+entry that ends at the request's last beat, and leaves the tracker in the
+next cycle. Its discard has kept pace with the data accepted, so a read
+waits only for the few beats still in the intake.
 
 Application messages are ordered against write data in the write engine, since
 the message itself travels through ``hnt_msg_err``. The two units share three
@@ -306,7 +313,17 @@ how the arbiter numbers starts that meet in one cycle. The Msg queue keeps the
 room the message was taken with, because
 only ``hnt_msg_err`` fills it. Error messages carry no mark and leave when
 the output register is free. With no write pending, an application message
-enters the Msg queue two cycles after it is taken.
+enters the Msg queue two cycles after it is taken. An aborted write in
+stage B ends at its request's last beat, so a message waits for it only until
+the abort has passed stage B, and the TLPs it drops count as queued for the
+message as they do for a read.
+
+A function reset clears the output register of ``hnt_msg_err`` and the mark
+state of the write engine in its first cycle, and ``msg_release`` is held low
+throughout. An application message that is still waiting when the reset
+begins is therefore dropped together with the write TLPs it waits for. A
+message already in the Msg queue is handled by the arbiter like the other
+queued posted TLPs.
 
 The start check of a write TLP (its last data beat taken) and the message
 block are registered. Both are one cycle old, so a TLP does not start in the
@@ -323,7 +340,10 @@ formed again as a placeholder, even when that change sets ``bme`` again.
 Both engines count the requests accepted while their copy of ``bme`` is low
 (the fill level of the request queue while it is low, less one per request
 that reaches the split) and abort those too when ``bme`` is set again before
-they reach the split.
+they reach the split. The count takes the whole queue at the time the copy
+clears, so a request queued earlier behind one that waits at the split (for
+a tag, or behind the discard of an aborted write) is aborted as well. Only a
+request accepted after the copy is set again is sent.
 A write TLP is handed to the arbiter only once its last byte has been
 accepted, because the arbiter orders a read behind every posted TLP whose first
 beat it holds. The data intake holds eight beats (a 512-byte TLP) for this.
