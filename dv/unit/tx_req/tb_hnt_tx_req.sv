@@ -1394,7 +1394,9 @@ module tb_hnt_tx_req;
     int unsigned queued;
     int unsigned tlps;
     bit          adopted;
+    int unsigned aborted;
     set_cfg(Size256, Size512, 1'b0, 1'b0, 16'h0d02, 1'b1);
+    aborted      = n_aborted_wr;
     allow_abort  = 1'b1;
     check_order  = 1'b1;
     p_ready_pm   = 1000;
@@ -1427,10 +1429,12 @@ module tb_hnt_tx_req;
       if (++n > 500) $fatal(1, "abort order case: bme clear not adopted");
     end
     set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
-    queued    = n_msgs;
-    tlps      = n_rd_tlps;
-    msg_after = w;
-    r         = new_read(64'h0000_0000_7900_0000, 1 + $urandom % 2000);
+    queued = n_msgs;
+    tlps   = n_rd_tlps;
+    // a short write may have all its data taken already
+    if (w.beats_sent == w.beats) msg_offer = 1'b1;
+    else msg_after = w;
+    r = new_read(64'h0000_0000_7900_0000, 1 + $urandom % 2000);
     r.want    = WantSent;
     @(negedge clk);
     w.limit = w.beats;
@@ -1454,7 +1458,7 @@ module tb_hnt_tx_req;
         );
     end
     wait_quiet(20000);
-    if (n_aborted_wr == 0) fail("abort order case: the write was not aborted");
+    if (n_aborted_wr != aborted + 1) fail("abort order case: the write was not aborted");
     $display(
         "tx_req abort order: write of %0d bytes, %0d of %0d TLPs sent, read and message through %0d cycles after its last beat",
         len, w.got, w.pieces.size(), n);
@@ -1593,7 +1597,7 @@ module tb_hnt_tx_req;
       end
       "abort_order": begin
         for (int unsigned i = 0; i < 6; i++)
-        abort_order_case(i < 3 ? 4096 : 1024 + $urandom % 8000);
+        abort_order_case(i < 3 ? 4096 : 1600 + $urandom % 8000);
         random_phase(nreq / 4);
         wait_quiet(300000);
       end
