@@ -275,7 +275,7 @@ none does yet. A test listed in the known issues still fails on the design.
      - medium
      - Every request not yet split when Bus Master Enable clears, and every
        request accepted while it is low, is aborted at the split, even if Bus
-       Master Enable has been set again.
+       Master Enable has been set again. The design already did so.
      - Top test ``nr6_bme_toggle_queued``. Unit tests ``tx_req_bme_queued_1``
        and ``tx_req_bme_queued_2``.
    * - NR-7
@@ -285,7 +285,8 @@ none does yet. A test listed in the known issues still fails on the design.
        good.
      - high
      - Write TLPs dropped by an abort count as queued for the order of later
-       reads and messages.
+       reads and messages. The design already did so, since reads and
+       messages are marked by write data beats.
      - Top test ``nr7_abort_then_read``. Unit tests ``tx_req_abort_order_1``
        and ``tx_req_abort_order_2``.
    * - NR-8
@@ -327,6 +328,6 @@ none does yet. A test listed in the known issues still fails on the design.
        still being formed, so it waits, and FLR or link down begins.
      - medium
      - An application message accepted but not yet queued is dropped, like
-       queued TLPs that have not started.
+       queued TLPs that have not started. The design already did so.
      - Top test ``nr12_flr_msg_wait``. Unit tests ``msg_err_random_1`` and
        ``msg_err_random_2``.

@@ -618,7 +618,10 @@ holds back accepted write data delays the acknowledge by as long.
        and on the last. Every request not yet split when ``bme`` clears,
        and every request accepted while it is low, is aborted in the same
        way when it reaches the split, even if ``bme`` has been set again by
-       then. Queued TLPs are sent before the acknowledge. Outstanding
+       then. For a read the split is the grant of its tag, so a read TLP
+       formed but not yet granted a tag is aborted with the rest of its
+       request. A request accepted between the request of a change that sets
+       ``bme`` and its acknowledge may be aborted or sent. Queued TLPs are sent before the acknowledge. Outstanding
        reads still receive their completions.
    * - ``mse``, ``bar``
      - The next received TLP.
@@ -719,6 +722,8 @@ Rules:
   completions for it are dropped without an error meanwhile. A read chosen
   before a function reset and sent after it restarts the quarantine of its
   retired tag at the send.
+* An application message accepted on ``msg_tx`` but not yet queued when FLR
+  or link down begins is dropped, like queued TLPs that have not started.
 
 Messages
 --------
