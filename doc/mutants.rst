@@ -126,7 +126,7 @@ and each proof with four solver jobs (``PROOF_JOBS``):
 #. The test is run in the copy with the same command line as ``make test``,
    under a wall-clock limit of 120 s (``MUTANT_TIMEOUT``).
 #. A survivor that has an equivalence script ``dv/mutants/<id>.eqy`` is
-   proved against the unchanged copy with eqy, under a limit of 600 s
+   proved against the unchanged copy with eqy, under a limit of 1,800 s
    (``PROOF_TIMEOUT``).
 
 The results are:
@@ -229,11 +229,12 @@ result for every row.
 
 The run took 922 s of wall time on 8 cores shared with other builds, at a
 load average near 37. The three proofs set the time: m17 took 699 s, m31
-338 s and m33 803 s, and every other row ended within 40 s. Note that m33
-ran past the 600 s default limit of ``PROOF_TIMEOUT`` under that load. It
-spends about 400 s of processor time in one partition. ``make ci`` runs the
-target with its defaults (as many rows at once as there are cores, four
-solver jobs per proof, 600 s per proof). The earlier run with ``JOBS=2`` and
+338 s and m33 803 s, and every other row ended within 40 s. That run used a
+limit of 2,400 s per proof. m33 spends about 400 s of processor time in one
+partition, so the default limit of ``PROOF_TIMEOUT`` is 1,800 s, which leaves
+room on a loaded or smaller machine. An undecided proof still fails the row.
+``make ci`` runs the target with its defaults (as many rows at once as there
+are cores, four solver jobs per proof, 1,800 s per proof). The earlier run with ``JOBS=2`` and
 the first form of the m31 proof took 2,018 s and ended on m31 at its limit.
 
 .. list-table::

@@ -29,7 +29,7 @@ export TABLE=dv/mutants/table.tsv
 enabled=dv/mutants/enabled_units.txt
 waivers=dv/mutants/waivers.txt
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-120}
-export PROOF_TIMEOUT=${PROOF_TIMEOUT:-600}
+export PROOF_TIMEOUT=${PROOF_TIMEOUT:-1800}
 export PROOF_JOBS=${PROOF_JOBS:-4}
 
 fail() {
