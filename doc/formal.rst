@@ -41,12 +41,8 @@ unbounded result by induction or PDR. A depth is that of a bounded proof.
 "Simulated" means the assertion runs only in the simulator, in every test
 whose testbench holds the unit.
 
-Rows marked (not rerun) give the assertions as the files stand at commit
-``91ab62d`` and the result of the last full run of ``make formal`` in the
-results table below, which was not repeated for this table. That run predates
-the arbiter with two transmit starts per beat now in the RTL. The order proof
-of a message against write TLPs not yet queued was added to the request unit
-proof at that commit, and its row gives the depth set in its file.
+The results are those of ``make formal`` at commit ``f719bfd``, in the
+results table below.
 
 .. list-table::
    :header-rows: 1
@@ -60,10 +56,8 @@ proof at that commit, and its row gives the depth set in its file.
      - ``order``, ``x_once``, ``y_once``, ``x_after_entry``,
        ``y_after_entry``, ``mark_at_start`` (``formal/hnt_tx_arb_fv.sv``)
      - Harness around ``hnt_tx_arb`` with the free DRR stand-in
-     - BMC, depth 9 for stage 1 and 8 for stages 2 and 3 as set in the
-       file. The recorded run, on the arbiter before two starts per beat,
-       passed stages 1 and 2 to depth 9 and failed ``credit`` in stage 3 at
-       step 8 (known issue below). (not rerun)
+     - BMC, passes to depth 9 for stage 1 and 8 for stages 2 and 3, with
+       two starts per beat
    * -
      - ``order_per_class`` (``rtl/tx/hnt_tx_arb.sv``)
      - The unit's own assertion block
@@ -83,7 +77,7 @@ proof at that commit, and its row gives the depth set in its file.
    * - Packet-passing rules, transmit
      - ``order`` (``formal/hnt_tx_arb_fv.sv``)
      - Harness around ``hnt_tx_arb``
-     - As the order row above (not rerun)
+     - As the order row above
    * -
      - ``passing_rules`` (``rtl/tx/hnt_tx_arb.sv``)
      - The unit's own assertion block
@@ -94,7 +88,7 @@ proof at that commit, and its row gives the depth set in its file.
        (``formal/hnt_tx_req_order_fv.sv``)
      - Harness around ``hnt_tx_req``, task ``order_bmc`` of
        ``formal/hnt_tx_req.sby``
-     - BMC to depth 17 as set in the file (not rerun)
+     - BMC, passes to depth 17
    * - Packet-passing rules, receive (a non-posted request does not pass a
        posted one toward the application)
      - ``np_after_posted`` (``rtl/rx/hnt_completer_issue.sv``)
@@ -114,7 +108,7 @@ proof at that commit, and its row gives the depth set in its file.
        data credits, transmit
      - ``credit`` (``formal/hnt_tx_arb_fv.sv``)
      - Harness around ``hnt_tx_arb``
-     - As the order row above (not rerun)
+     - As the order row above
    * -
      - ``hdr_outstanding``, ``data_outstanding``, ``hdr_within_limit``,
        ``data_within_limit`` (``rtl/tx/hnt_tx_arb_credit.sv``)
@@ -131,14 +125,14 @@ proof at that commit, and its row gives the depth set in its file.
      - ``formal/hnt_tx_req_bind.sv`` and ``formal/hnt_tx_arb_bind.sv`` in
        simulation, ``hnt_tx_req_fv`` as assertions, ``hnt_tx_arb_fv`` as
        assumptions
-     - BMC to depth 17 on ``hnt_tx_req`` (not rerun)
+     - BMC, passes to depth 17 on ``hnt_tx_req``
    * - Exclusive tag ownership
      - ``grant_unowned``, ``grant_in_range``, ``grant_not_retired``,
        ``live_is_owned`` (``formal/hnt_tag_table_fv.sv``,
        ``formal/hnt_tag_table_props.sv``)
      - Harness around ``hnt_tag_table``, and ``formal/hnt_tag_table_bind.sv``
        in simulation
-     - Proved by induction at depth 4 (not rerun)
+     - Proved by induction at depth 4
 
 Proof techniques
 ----------------
@@ -383,9 +377,8 @@ Results
 -------
 
 Depths count solver steps, one per clock cycle, with reset in step 0. The
-last full run of the target took 9 min 55 s on a shared machine whose load stayed between 50
-and 70, so the times are upper bounds. It ends in an error because of the
-known issue below.
+run of ``make formal`` at commit ``f719bfd`` took 6 min 10 s of wall time on 8
+cores, every task side by side, and every task passed.
 
 .. list-table::
    :header-rows: 1
@@ -396,40 +389,45 @@ known issue below.
      - Result
      - Time (s)
    * - ``hnt_tx_arb``
-     - ``stage1``
+     - ``stage1`` (posted only)
      - smtbmc bitwuzla, BMC
      - Passes to depth 9
-     - 272
+     - 179
    * - ``hnt_tx_arb``
-     - ``stage2``
+     - ``stage2`` (every class)
      - smtbmc bitwuzla, BMC
-     - Passes to depth 9
-     - 566
+     - Passes to depth 8
+     - 118
    * - ``hnt_tx_arb``
-     - ``stage3``
+     - ``stage3`` (resets and credit updates)
      - smtbmc bitwuzla, BMC
-     - Fails ``credit`` at step 8 (known issue below)
-     - 421
+     - Passes to depth 8
+     - 147
    * - ``hnt_tx_arb_drr``
      - (one task)
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 2
-     - 1
+     - 19
    * - ``hnt_tx_req``
      - ``bmc``
      - smtbmc bitwuzla, BMC
      - Passes to depth 17
-     - 561
+     - 300
+   * - ``hnt_tx_req``
+     - ``order_bmc``
+     - smtbmc bitwuzla, BMC
+     - Passes to depth 17
+     - 244
    * - ``hnt_append``
      - ``prove``
      - smtbmc yices, k-induction
      - Proved, induction closes with depth 3 (two steps)
-     - 170
+     - 46
    * - ``hnt_tag_table``
      - ``prove``
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 4
-     - 344
+     - 294
 
 Each cover task reaches all its cover statements, which shows the
 constraints leave the checked behaviour reachable:
