@@ -467,22 +467,15 @@ minutes. As a check that the proof can fail, the induction was run once on a
 copy of the writer whose lane-1 position subtracts the lane-0 count, and it
 failed on ``committed_count``.
 
-Known issue
------------
+Closed issue
+------------
 
-Stage 3 of the arbiter fails ``credit``. The trace, for the arbiter:
-
-* Stimulus: InitFC with finite limits. A two-beat posted write starts on the
-  link in lane 0 (step 5), and a completion is chosen behind it and packed
-  into lane 1 of the write's second beat. ``tx_wait_i`` holds that beat in
-  step 6, the one cycle in which ``link_reset_i`` is high.
-* Expected: the write is finished (a TLP partly sent is completed), and no
-  other TLP starts on the link until the link is up and InitFC has arrived
-  again, since link down drops every queued TLP and clears the limits.
-* Seen: the beat that ends the write in lane 0 also starts the completion in
-  lane 1, one cycle after the link went down. The completion is sent although
-  the credit state was cleared and no limits have been received, and since it
-  is open in turn the link-down clear waits for it as well.
+Stage 3 of the arbiter used to fail ``credit``: a beat that ended a posted
+write in lane 0 and started a completion in lane 1 was held by ``tx_wait_i``
+in the cycle the link went down, and the completion was then sent with the
+credit state cleared. The output stage now drops every start of a beat held
+at link down (specification, DLL transmit), and stage 3 passes at
+``f719bfd``.
 
 Simulation
 ----------
