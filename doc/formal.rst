@@ -473,9 +473,10 @@ Closed issue
 Stage 3 of the arbiter used to fail ``credit``: a beat that ended a posted
 write in lane 0 and started a completion in lane 1 was held by ``tx_wait_i``
 in the cycle the link went down, and the completion was then sent with the
-credit state cleared. The output stage now drops every start of a beat held
-at link down (specification, DLL transmit), and stage 3 passes at
-``f719bfd``.
+credit state cleared. That run was on the arbiter before two starts per
+beat. On the current arbiter, whose output stage drops every start of a beat
+held at link down (specification, DLL transmit), stage 3 passes at
+``f719bfd``. We did not trace which change closed it.
 
 Simulation
 ----------
