@@ -6,9 +6,12 @@ requirements and the plan. Each finding below is a case that failed on the
 plan as first written, with the fix now built into the design. A second
 reading of the plan later added the cases R-1 to R-6, and a review of the
 design as built (after the first release of all eight units) added AB-1 to
-AB-7. A second review of the design as built, made after the changes for those
-cases, added the NR cases. The last column names the test or run that covers the case, or says that
-none does yet. A test listed in the known issues still fails on the design.
+AB-7. A second review of the design as built, made from the documents after
+the changes for those cases, added the NR cases. Several of them found the
+documents silent where the design was already right, and those rows say so.
+NR-1 is open. The last column names the test or run that covers the case, or
+says that none does yet. A test listed in the known issues still fails on the
+design.
 
 .. list-table::
    :header-rows: 1
