@@ -913,58 +913,35 @@ module hnt_tx_arb
         ghost_partial[ClassCpl] = 1'b0;
       end
 
-      // choice against the rules
-      if (grant) begin
-        ghost_t chosen;
-        int unsigned oldest_posted;
-        bit posted_waiting;
-        chosen = ghost_waiting[grant_class][0];
-        posted_waiting = 1'b0;
-        oldest_posted = 0;
-        for (int c = 0; c < Classes; c++) begin
-          if ((tx_class_e'(c) == ClassP || tx_class_e'(c) == ClassMsg) && tx_class_e'(c) != grant_class
-              && ghost_waiting[c].size() != 0) begin
-            if (!posted_waiting || ghost_waiting[c][0].seq < oldest_posted) begin
-              oldest_posted = ghost_waiting[c][0].seq;
+      // choices against the rules, the second after the first
+      for (int pick = 0; pick < 2; pick++) begin
+        if (pick == 0 ? grant : second) begin
+          ghost_t chosen;
+          tx_class_e pick_class;
+          int unsigned oldest_posted;
+          bit posted_waiting;
+          pick_class = pick == 0 ? grant_class : second_class;
+          chosen = ghost_waiting[pick_class][0];
+          posted_waiting = 1'b0;
+          oldest_posted = 0;
+          for (int c = 0; c < Classes; c++) begin
+            if ((tx_class_e'(c) == ClassP || tx_class_e'(c) == ClassMsg) && tx_class_e'(c) != pick_class
+                && ghost_waiting[c].size() != 0) begin
+              if (!posted_waiting || ghost_waiting[c][0].seq < oldest_posted) begin
+                oldest_posted = ghost_waiting[c][0].seq;
+              end
+              posted_waiting = 1'b1;
             end
-            posted_waiting = 1'b1;
           end
-        end
-        if (posted_waiting && !chosen.ro && oldest_posted < chosen.seq) begin
-          passing_fail = 1'b1;
-        end
-        if (posted_waiting && (grant_class == ClassNp) && oldest_posted < chosen.seq) begin
-          passing_fail = 1'b1;
-        end
-        void'(ghost_waiting[grant_class].pop_front());
-        ghost_chosen[grant_class].push_back(chosen);
-      end
-
-      // second choice of the cycle, against the queues after the first
-      if (second) begin
-        ghost_t chosen;
-        int unsigned oldest_posted;
-        bit posted_waiting;
-        chosen = ghost_waiting[second_class][0];
-        posted_waiting = 1'b0;
-        oldest_posted = 0;
-        for (int c = 0; c < Classes; c++) begin
-          if ((tx_class_e'(c) == ClassP || tx_class_e'(c) == ClassMsg) && tx_class_e'(c) != second_class
-              && ghost_waiting[c].size() != 0) begin
-            if (!posted_waiting || ghost_waiting[c][0].seq < oldest_posted) begin
-              oldest_posted = ghost_waiting[c][0].seq;
-            end
-            posted_waiting = 1'b1;
+          if (posted_waiting && !chosen.ro && oldest_posted < chosen.seq) begin
+            passing_fail = 1'b1;
           end
+          if (posted_waiting && (pick_class == ClassNp) && oldest_posted < chosen.seq) begin
+            passing_fail = 1'b1;
+          end
+          void'(ghost_waiting[pick_class].pop_front());
+          ghost_chosen[pick_class].push_back(chosen);
         end
-        if (posted_waiting && !chosen.ro && oldest_posted < chosen.seq) begin
-          passing_fail = 1'b1;
-        end
-        if (posted_waiting && (second_class == ClassNp) && oldest_posted < chosen.seq) begin
-          passing_fail = 1'b1;
-        end
-        void'(ghost_waiting[second_class].pop_front());
-        ghost_chosen[second_class].push_back(chosen);
       end
 
       // one-to-one order per class on the link
