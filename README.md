@@ -14,9 +14,9 @@ under traffic.
             |  3 stages  |    P/NP bufs    |  (BAR, cfg, UR)          |  |<-- target response
             |  2 lanes   |    credits      +--> msg_err (rx msgs) ----|--|--> msg_rx
             |            +--> tag_cpl ---------------------------------|--|--> DMA read data
-            |                 tags, 32 KB log, 4-stream reader        |  |
+            |                 tags, 32 KB line log, 4-stream reader   |  |
  DLL Tx <---| tx_arb <--- P, NP, Cpl, Msg queues <--------------------+  |<-- DMA write
- wait   --->|  order, credits, DRR, straddle  <--- tx_req <-------------|<-- DMA read
+ wait   --->|  order, credits, DRR, 2 starts  <--- tx_req <-------------|<-- DMA read
  FC     <-->|                                 <--- msg_err <------------|<-- msg_tx
             | cfg_ctl: safe points, FLR, link down, acknowledge          |<-> cfg req/ack
             +-----------------------------------------------------------+
@@ -36,15 +36,20 @@ under traffic.
   Overflow.
 - Completer: separate posted and non-posted target channels, up to eight
   reads outstanding, completions split at RCB and MPS with exact Byte Count
-  and Lower Address, UR completions, and cancelled contexts across resets.
-- Transmit: DMA writes and reads of 1 byte to 64 KB at any address, split at
-  MPS, MRRS and 4 KB, with a two-stage realignment shifter. Class queues with
-  posted ordering stamps, credit gating with the modular rule, deficit round
-  robin and lane packing with a registered, skid-buffered output.
+  and Lower Address, UR completions, cancelled contexts across resets, and
+  answered requests completed through an FLR.
+- Transmit requests: DMA writes and reads of 1 byte to 64 KB at any address,
+  split at MPS, MRRS and 4 KB, with a two-stage realignment shifter. Reads and
+  application messages are ordered behind the write TLPs whose data was
+  accepted before them.
+- Transmit arbiter: class queues with posted ordering stamps, credit gating
+  with the modular rule, deficit round robin, and two TLP starts per beat (a
+  second TLP chosen in the same cycle when the first fits one lane).
 - Read tags: 256 tags (32 without extended tags), a completion check that
-  forwards older in-flight completions of the same tag, a 32 KB completion log
-  in eight banks, four read streams delivered in request order, completion
-  timeout with quarantine of retired tags.
+  forwards older in-flight completions of the same tag and compares with the
+  requester ID each read was sent with, a 32 KB completion log stored and
+  freed by 64-byte line, four read streams delivered in request order, and
+  completion timeout with quarantine of retired tags.
 - Configuration control with safe points for every field, Bus Master Enable
   drain, function-level reset and link down.
 - Error events, header log and ERR_COR/ERR_NONFATAL/ERR_FATAL messages, and
@@ -62,82 +67,108 @@ make ci
 ```
 
 which runs `make lint` (Verilator `-Wall` and slang on the RTL and on the
-macro build), `make test` (every unit and top-level test in the simulator,
-each from a random initial state, printing each measured figure), `make elab`
-(the whole design read by synthesis with no latch, loop, undriven or multiply
-driven net) and `make formal` (the SymbiYosys proofs of `doc/formal.rst`).
-Tests listed in `dv/known_failures.txt` still run and are reported, and do
-not fail the run. Further targets, outside CI: `make coverage`, `make
-mutants`, `make model` (the Murphi protocol models), `make synth` and `make
-vectors` (regenerates the cocotbext-pcie header vectors). The tools behind
-each step and their versions are listed in `tools/README.rst`.
+macro build), `make elab` (the whole design read by synthesis with no latch,
+loop, undriven or multiply driven net), `make formal` (the SymbiYosys proofs
+of `doc/formal.rst`), `make mutants` (the mutant table of `doc/mutants.rst`)
+and `make test` (every unit and top-level test in the simulator, each from a
+random initial state, printing each measured figure). Tests listed in
+`dv/known_failures.txt` still run and are reported, and do not fail the run.
+
+Further targets, outside CI:
+
+| Target | What it runs |
+| --- | --- |
+| `make coverage` | Line, branch and cover-point coverage of the whole suite under Verilator (`doc/coverage.rst`) |
+| `make regress` | 100 seeds of the random churn test (`REGRESS_SEEDS`, `JOBS`) |
+| `make model` | The Murphi protocol models (`doc/protocol_models.rst`) |
+| `make synth` | Synthesis and timing of the whole design at the slow corner |
+| `make pnr` | Layout of each unit under the OpenROAD flow scripts, with equivalence checks (`doc/implementation.rst`) |
+| `make gatesim` | Gate-level tests on the synthesized netlist |
+| `make vectors` | Regenerates the cocotbext-pcie header vectors |
+
+Every unit is laid out from one flow configuration, `syn/layout/config.mk`,
+and one constraint file, `syn/hnt_top.sdc`. The tools behind each step and
+their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures from the tests in the simulator (`make test`) unless stated. The
-requirement is in the last column.
+Figures from the simulator (`make test`) unless stated, at commit `f719bfd`
+of the design. The requirement is in the third column.
 
 | Result | Measured | Target | Make target (test) |
 | --- | --- | --- | --- |
 | Transmit payload, 4 KB writes at MPS 256 from every start byte 0 to 63 | 51.0 bytes/cycle | at least 40 | `make test` (`tx_throughput`) |
-| Receive payload, 64-byte completions two starts per beat, in order | 42.7 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
-| Receive payload, same, random tag order | 38.6 bytes/cycle | at least 40 | `make test` (`rx_throughput`), missed |
+| Receive payload, 64-byte completions of aligned reads, two starts per beat, in order | 42.7 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
+| Receive payload, same, random tag order | 46.8 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
+| Completion log alone, 4 KB reads completed in any order | 39.98 bytes/cycle | at least 40 | `make test` (`tag_cpl_throughput_any_order`), missed |
+| Short TLPs per transmit beat, queued reads and 1-DW completions released together | 1.39 per beat | two starts per beat allowed | `make test` (`ab4_two_starts`) |
 | BAR read latency, last receive beat to first completion beat, less the target's own latency | 9 cycles | at most 10 | `make test` (`bar_latency`) |
-| Worst configuration acknowledge under full traffic | 73 cycles | at most 512 | `make test` (`reconfig_latency`, `reconfig_latency_ample`) |
-| Line and branch coverage of the RTL, tests that ran under Verilator | 99.6 % lines, 97.5 % branches | 90 % | `make coverage` (one run, with 16 tests failing under Verilator, see below) |
-| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | -106.9 ps, 74 failing endpoints | no negative slack | `make synth` |
-| Synthesis size | about 358,000 cells, 58 macros | none | `make synth` |
+| Worst configuration acknowledge under full traffic | 72 cycles | at most 512 | `make test` (`reconfig_latency`, `reconfig_latency_ample`) |
+| Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed | every seed passes | `make regress` |
+| Mutants | 30 rows: 26 killed, 3 proved equivalent, 1 survivor waived (m05) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 99.4 % of lines, 97.3 % of branches, all 26 cover points hit, from 163 passing tests (the two NR-1 tests excluded as known failures) | 90 % | `make coverage` |
+| Formal proofs | every task passes; the append writer, the class arbiter and the tag table proved by induction, the arbiter's order and credit proofs bounded at 9 and 8 steps, the request unit's at 17 | no failure | `make formal` (`doc/formal.rst`) |
+| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | -256.3 ps, 94 failing endpoints (worst in the arbiter) | no negative slack | `make synth`, missed |
+| Synthesis size | 482,833 cells, 50 macros, 102,278 um2 | none | `make synth` |
+| Layout of each unit at both corners | 7 of 8 units clean at commit `38af4dc`, `hnt_tag_cpl` not (see below) | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
+| Gate-level tests on the synthesized netlist at commit `38af4dc` | reset from X, `dma_read_loop`, `bar_rw`, `dma_write` pass | pass | `make gatesim` |
 | Murphi tag protocol model | 290,048 states, no error | no error | `make model` |
 | Murphi completion check pipeline model | 23,122 states, no error | no error | `make model` |
-
-The formal proofs, their depths and results are listed in `doc/formal.rst`,
-the mutant table and its results in `doc/mutants.rst`, and the coverage
-results in `doc/coverage.rst`.
+| Murphi completion log line model | 522,122 states, no error | no error | `make model` |
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests named here stay in the suite.
+Each line gives the issue and its reason. Tests named here stay in the suite
+and are listed in `dv/known_failures.txt`. Because of the first issue, which can
+lose read data, this state of the block is not a release.
 
-- Receive throughput in random tag order is 38.6 bytes per cycle against the
-  target of 40 (`make test`, `rx_throughput`, and the unit test
-  `tag_cpl_throughput_any_order`). The completion log frees space in arrival
-  order, so when the host answers in random order among all outstanding
-  reads, delivered data behind one undelivered completion keeps its space and
-  fewer reads are issued. In order the figure is 42.7, and with the host
-  choosing among the eight oldest reads 43.2. Two rounds of fixes were made.
-  Meeting it needs a log that frees space per line.
-- Synthesis misses 425 MHz at the slow corner by 106.9 ps on 74 endpoints
-  (`make synth`), on the descriptor issue path of the receive buffers and the
-  posted-order choice path of the arbiter. Two rounds of RTL fixes took the
-  worst slack from -417 ps to -106.9 ps.
-- Layout (`make pnr`), equivalence checking of routed netlists and the
-  gate-level run from X are not built.
-- The transmit side never starts two TLPs in one beat. It ends a TLP in lane
-  0 and starts the next in lane 1, because each class queue reads one beat per
-  cycle.
-- An application message is ordered before write TLPs whose data is accepted
-  after it, but not yet after a write TLP whose last byte was accepted before
-  it and which has not reached the arbiter. No test covers this half of the
-  rule.
-- A tag requested in the first cycle after `rst_n` ends is granted one cycle
-  later (unit test `tag_cpl_reset_grant`).
-- `make mutants`: 26 killed, 1 proved equivalent, 2 waived (m05 and m25,
-  filler DWs after a TLP's end, which the specification leaves free), and m31
-  survives. m31 changes the reset value of a completion count that is loaded
-  before it is read. No test kills it and the equivalence proof fails at the
-  unit's outputs, which show the count while no beat is valid. The target is
-  therefore not yet in CI.
-- `make coverage` measured 99.6 % of lines and 97.5 % of branches, but 16
-  tests fail under Verilator that pass in the simulator (several ran against
-  builds older than the last RTL fixes, and one looks like a Verilator
-  compare problem), so the target fails and is not in CI.
-- The formal proofs are bounded at shallow depths for the arbiter (9 steps)
-  and the append payload (5 steps). No progress property, log pointer bound or
-  quarantine length is proved.
-- The architecture changes made while building (a shared descriptor ring, a
-  write TLP handed to the arbiter only when whole, withdrawal of tag requests
-  during a configuration change) have not had their own design review.
-- A configuration change of MPS or Bus Master Enable waits for the
-  application's data of write TLPs already being formed.
-- The Murphi pipeline model has two tags and completions that fit in one
-  lane, and checks no liveness. Larger forms ran past five minutes.
+- The completion log's write buffer can overflow (design review NR-1). Lines
+  of a completion wait in a 16-line buffer and drain only into banks that
+  have a free line and that the reader is not using. When the free lines
+  gather in two banks and small completions that cross a 64-byte boundary
+  arrive back to back, more than two lines a cycle arrive and lines are lost,
+  so a read delivers wrong data or never completes. Tests `nr1_line_burst`
+  (its second phase) and `tag_cpl_bank_burst` fail, and an assertion reports
+  the overrun. A fix needs a bank choice that keeps free lines spread, or a
+  larger buffer sized for a stated burst.
+- The completion log alone reaches 39.98 bytes per cycle for 4 KB reads
+  completed in any order, against 40 (`tag_cpl_throughput_any_order`). The
+  link stays busy for the whole run, but finished reads held behind the last
+  one to complete drain after it. At the top level the receive target is met
+  in order and in random tag order (`rx_throughput`).
+- Synthesis misses 425 MHz by 256.3 ps on 94 endpoints (`make synth`),
+  nearly all in the arbiter's choice of a second TLP per cycle (from the NP
+  queue's hold count to its read pointer and the grant FIFO), and 10.1 ps in
+  the receive buffers (free credit count to the append writer). Five rounds
+  of RTL changes in the arbiter gave a best of -109.9 ps for that unit, and
+  the other receive paths, the request unit, the tag unit and the completer
+  now meet the clock.
+- Layout (`make pnr`) was run at commit `38af4dc`, before the last changes,
+  and not rerun. Seven units met every goal there (no router DRC violation,
+  no negative setup or hold slack at WC and BC, every net routed, synthesized
+  and routed netlists proved equal to the RTL). `hnt_tag_cpl` ended with 725
+  router DRC violations at its first attempt. The results of its second
+  attempt are in `doc/implementation.rst`. Units are timed with 30 % port
+  budgets, so paths between units are timed only by `make synth`.
+- The gate-level random test (`gate_random_mixed_s11`) was not run to its end.
+  The netlist simulates at about one cycle per second, so it would need about
+  six hours.
+- `make coverage` runs outside CI, because it takes about 48 minutes, most of
+  it building the top-level testbench without optimization. The figures
+  above come from a run at `f719bfd`.
+- The arbiter and request unit proofs are bounded (depths 8 and 9 for the
+  arbiter, 17 for the request unit), and no progress property is proved. The
+  order proof of the request unit has no function reset or configuration
+  change.
+- The arbiter never pairs a posted write with a message in one beat, and the
+  posted queue reads one beat per cycle, so two short posted TLPs pair only
+  from prefetched beats.
+- The message unit relies on the Msg queue keeping its ready high while a
+  taken message waits for its release. An assertion checks this in
+  simulation only.
+- The FLR acknowledge waits until the completions of answered requests are
+  queued, so completion credits withheld by the link partner can delay it
+  past 512 cycles. The requirement counts with credits flowing, and no test
+  measures the withheld case.
+- The design grew to about 483,000 cells. A third of the gates are in the
+  completion log's line store, which drains up to four lines a cycle.
