@@ -52,6 +52,12 @@ macros (``fakeram7_64x256``, ``fakeregfile_64x64``,
 ``fakeregfile_128x64``) come with one Liberty view, which serves at both
 corners. They are placed by the flow's macro placer with a halo of 2 um.
 
+``hnt_tag_cpl`` is the one unit with its own floorplan settings, kept in the
+same configuration under its name. Its core is sized for 30% utilization
+instead of 40%, and its macros get the platform's halo of 10 um. At 40% and
+2 um the router left 725 violations. Of these, 686 were on M4, the layer of
+the macros' pins, and 686 involved a macro or a power net.
+
 Pins
 ~~~~
 
@@ -89,12 +95,16 @@ Results
 Layout of each unit
 ~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make pnr`` on commit 38af4dc of the main branch, on a shared
-machine under a load of 45 to 70 on 8 cores, with ``NUM_CORES`` 4. Slacks are
-in picoseconds after routing, with parasitics extracted from the routed
-wires. Cells are those of the unit's synthesis, and area is that of every
-cell but fillers after layout. The summary of ``make pnr`` also gives power at
-both corners, the flow's estimate at its default activity.
+The first seven rows were measured by ``make pnr`` on commit 38af4dc of the
+main branch, on a shared machine under a load of 45 to 70 on 8 cores, and
+were not run again. The row of ``hnt_tag_cpl`` was measured by
+``make pnr-unit PNR_UNIT=hnt_tag_cpl`` on commit f719bfd of the main branch,
+with the floorplan settings above, under a load of about 10 to 15. Every run
+used ``NUM_CORES`` 4. Slacks are in picoseconds after routing, with
+parasitics extracted from the routed wires. Cells are those of the unit's
+synthesis, and area is that of every cell but fillers after layout. The
+summary of ``make pnr`` also gives power at both corners, the flow's estimate
+at its default activity.
 
 .. list-table::
    :header-rows: 1
@@ -195,13 +205,34 @@ both corners, the flow's estimate at its default activity.
      - 0
      - 0, 0
      - 117
+   * - ``hnt_tag_cpl``
+     - 281,512
+     - 18
+     - 70,314
+     - 32%
+     - +45.6
+     - +55.5
+     - +522.3
+     - +4.7
+     - 0
+     - 0, 0
+     - 1621
 
 Every unit listed has every net routed (no open in the wiring check), no
 router DRC violation, no failing endpoint at either corner, and both
 equivalence checks passed (exit 0). The macros of ``hnt_rx_fc`` (8) and
 ``hnt_tx_arb`` (24) were placed by the flow's macro placer, and a separate
 timing run of the routed ``hnt_tx_arb`` showed paths to the macros' pins timed
-at both corners. The seven units took 3,646 s of wall time in all.
+at both corners. The first seven units took 3,646 s of wall time in all.
+
+``hnt_tag_cpl`` took 94 s of synthesis, 1,029 s of layout and 498 s of
+equivalence checking. Its worst slacks are the smallest of any unit at the
+slow corner for setup and at the fast corner for hold (+4.7 ps), so a small
+change to the unit can make it fail. Note that its RTL changed between
+38af4dc and f719bfd (the completion log is now stored by 64-byte line), and
+that it went from 189,551 cells and 34 macros to 281,512 cells and 18 macros.
+The new floorplan settings and the fewer macros were not tried apart, so we
+cannot say which of the two cleared the router's violations.
 
 The units meet timing after layout where ``make synth`` shows them failing,
 for two reasons. A unit's ports carry 30% of the period on each side, while
@@ -256,14 +287,14 @@ relaxed.
 What was not run
 ----------------
 
-- ``hnt_tag_cpl`` (189,551 cells and 34 macros at commit 38af4dc) does not
-  meet its goals. Its layout took 1,474 s and the router ended with 725 DRC
-  violations, after which the extraction refused the layout, so the final
-  report and its slacks are missing and ``make pnr`` fails on it. Its
-  equivalence checks ran after the branch had taken newer RTL and do not count.
-- The units were laid out at commit 38af4dc. The main branch has moved on
-  since (1d3d3a3 changes the completion log, the arbiter and the receive
-  buffers), and those units have not been laid out again.
+- At commit 38af4dc, with the settings of the other units, ``hnt_tag_cpl``
+  did not meet its goals. Its layout took 1,474 s and the router ended with
+  725 DRC violations, after which the extraction refused the layout. Its
+  result above is from commit f719bfd alone.
+- The other seven units were laid out at commit 38af4dc. The main branch has
+  moved on since (1d3d3a3 changes the completion log, the arbiter and the
+  receive buffers), and those units have not been laid out again, so
+  ``make pnr`` has not run all eight units on one commit.
 - The whole of ``hnt_top`` is not laid out, so paths between units are timed
   only by ``make synth``, before layout.
 - No DRC deck beyond the router's own checks is run, and no LVS.
