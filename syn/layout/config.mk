@@ -32,9 +32,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# hnt_tag_cpl has 34 memory macros whose pins sit on M4. At 40% and a 2 um
-# halo the router left 725 spacing and short faults on M4 in the channels
-# between them, so this unit gets a larger core and the platform's 10 um halo.
+# At 40% and a 2 um halo the router left 725 violations in hnt_tag_cpl, most
+# on M4, the layer of its macro pins, so this unit gets a larger core and
+# the platform's 10 um halo.
 ifeq ($(DESIGN_NAME),hnt_tag_cpl)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 10 10
