@@ -110,7 +110,7 @@ of the design. The requirement is in the third column.
 | Formal proofs | every task passes; the append writer, the class arbiter and the tag table proved by induction, the arbiter's order and credit proofs bounded at 9 and 8 steps, the request unit's at 17 | no failure | `make formal` (`doc/formal.rst`) |
 | Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | -256.3 ps, 94 failing endpoints (worst in the arbiter) | no negative slack | `make synth`, missed |
 | Synthesis size | 482,833 cells, 50 macros, 102,278 um2 | none | `make synth` |
-| Layout of each unit at both corners | 7 of 8 units clean at commit `38af4dc`, `hnt_tag_cpl` not (see below) | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
+| Layout of each unit at both corners | every unit routed with no router DRC violation and no negative setup or hold slack at WC and BC, synthesized and routed netlists proved equal to the RTL; `hnt_tag_cpl` at `f719bfd` (worst WC setup +45.6 ps, BC hold +4.7 ps), the other seven units at `38af4dc` | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
 | Gate-level tests on the synthesized netlist at commit `38af4dc` | reset from X, `dma_read_loop`, `bar_rw`, `dma_write` pass | pass | `make gatesim` |
 | Murphi tag protocol model | 290,048 states, no error | no error | `make model` |
 | Murphi completion check pipeline model | 23,122 states, no error | no error | `make model` |
@@ -143,13 +143,13 @@ lose read data, this state of the block is not a release.
   of RTL changes in the arbiter gave a best of -109.9 ps for that unit, and
   the other receive paths, the request unit, the tag unit and the completer
   now meet the clock.
-- Layout (`make pnr`) was run at commit `38af4dc`, before the last changes,
-  and not rerun. Seven units met every goal there (no router DRC violation,
-  no negative setup or hold slack at WC and BC, every net routed, synthesized
-  and routed netlists proved equal to the RTL). `hnt_tag_cpl` ended with 725
-  router DRC violations at its first attempt. The results of its second
-  attempt are in `doc/implementation.rst`. Units are timed with 30 % port
-  budgets, so paths between units are timed only by `make synth`.
+- Layout (`make pnr`) has not run all eight units on one commit. Seven units
+  met every goal at `38af4dc` and were not laid out again after the last
+  changes. `hnt_tag_cpl` ended with 725 router DRC violations at `38af4dc`,
+  and met every goal at `f719bfd` with a lower utilization and a wider macro
+  halo (its margins are thin, +45.6 ps of setup at WC and +4.7 ps of hold at
+  BC). Units are timed with 30 % port budgets, so paths between units are
+  timed only by `make synth`, which misses the clock.
 - The gate-level random test (`gate_random_mixed_s11`) was not run to its end.
   The netlist simulates at about one cycle per second, so it would need about
   six hours.
