@@ -101,7 +101,7 @@ of the design. The requirement is in the third column.
 | Receive payload, 64-byte completions of aligned reads, two starts per beat, in order | 42.7 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
 | Receive payload, same, random tag order | 46.8 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
 | Completion log alone, 4 KB reads completed in any order | 39.98 bytes/cycle | at least 40 | `make test` (`tag_cpl_throughput_any_order`), missed |
-| Short TLPs per transmit beat, queued reads and 1-DW completions released together | 1.39 per beat | two starts per beat allowed | `make test` (`ab4_two_starts`) |
+| Short TLPs per transmit beat, queued reads and 1-DW completions released together | 1.39 per beat | none given (two starts per beat) | `make test` (`ab4_two_starts`) |
 | BAR read latency, last receive beat to first completion beat, less the target's own latency | 9 cycles | at most 10 | `make test` (`bar_latency`) |
 | Worst configuration acknowledge under full traffic | 72 cycles | at most 512 | `make test` (`reconfig_latency`, `reconfig_latency_ample`) |
 | Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed | every seed passes | `make regress` |
@@ -153,9 +153,10 @@ lose read data, this state of the block is not a release.
 - The gate-level random test (`gate_random_mixed_s11`) was not run to its end.
   The netlist simulates at about one cycle per second, so it would need about
   six hours.
-- `make coverage` runs outside CI, because it takes about 48 minutes, most of
-  it building the top-level testbench without optimization. The figures
-  above come from a run at `f719bfd`.
+- `make coverage` runs outside CI, because it would more than double the CI
+  time: the run at `f719bfd` took 24 minutes with `JOBS=4`, most of it
+  building the top-level testbench without optimization. Its figures are
+  those above, and it passed.
 - The arbiter and request unit proofs are bounded (depths 8 and 9 for the
   arbiter, 17 for the request unit), and no progress property is proved. The
   order proof of the request unit has no function reset or configuration
