@@ -75,16 +75,15 @@ list and are not measured. They stand for the PDK's RAM macros.
 Results
 -------
 
-``make coverage`` was run with ``JOBS=4`` at commit ``e41c7a6`` (main at
-``4001aaf`` with this flow's cover points and the mutant table). It took
-48 minutes of wall time (2,875 s) on a machine shared with other builds, whose
-load average stood between 43 and 50 on 8 cores throughout, so the figure is an
-upper bound. The build of the top-level testbench took most of it.
+``make coverage`` was run with ``JOBS=4`` at commit ``f719bfd``. It took
+24 minutes of wall time on 8 cores that also ran CI and a layout, so the time
+is an upper bound. The build of the top-level testbench took most of it, and
+the target passed.
 
-It merged 138 passing tests of 142. The four others fail under Verilator only
-and are listed under Known gaps. None of them is in the known-issues list, so
-the target ends in an error although both figures are above 90 %. Lines and
-branches are those left after the exclusions.
+It merged all 163 passing tests. The two others (``nr1_line_burst`` and
+``tag_cpl_bank_burst``) fail in the simulator too, are in the known-issues
+list, and were reported and left out of the merge. No test fails under
+Verilator alone. Lines and branches are those left after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -97,8 +96,8 @@ branches are those left after the exclusions.
    * - ``common``
      - 53 / 53
      - 100.0
-     - 205 / 208
-     - 98.6
+     - 208 / 208
+     - 100.0
    * - ``hnt_append``
      - 56 / 56
      - 100.0
@@ -110,7 +109,7 @@ branches are those left after the exclusions.
      - 18 / 18
      - 100.0
    * - ``hnt_completer``
-     - 421 / 421
+     - 423 / 423
      - 100.0
      - 142 / 142
      - 100.0
@@ -120,9 +119,9 @@ branches are those left after the exclusions.
      - 42 / 42
      - 100.0
    * - ``hnt_rx_fc``
-     - 353 / 353
+     - 368 / 368
      - 100.0
-     - 124 / 124
+     - 126 / 126
      - 100.0
    * - ``hnt_rx_parse``
      - 289 / 289
@@ -130,51 +129,46 @@ branches are those left after the exclusions.
      - 110 / 110
      - 100.0
    * - ``hnt_tag_cpl``
-     - 764 / 767
+     - 824 / 827
      - 99.6
-     - 247 / 250
-     - 98.8
+     - 258 / 262
+     - 98.5
    * - ``hnt_top``
-     - 24 / 24
-     - 100.0
-     - 16 / 16
-     - 100.0
+     - 34 / 36
+     - 94.4
+     - 14 / 16
+     - 87.5
    * - ``hnt_tx_arb``
-     - 664 / 664
-     - 100.0
-     - 366 / 388
-     - 94.3
+     - 723 / 730
+     - 99.0
+     - 381 / 416
+     - 91.6
    * - ``hnt_tx_req``
      - 396 / 396
      - 100.0
      - 106 / 106
      - 100.0
    * - Total
-     - 3,221 / 3,231
-     - 99.7
-     - 1,428 / 1,456
-     - 98.1
+     - 3,367 / 3,386
+     - 99.4
+     - 1,457 / 1,498
+     - 97.3
 
 The least covered files are these:
 
+* ``hnt_tx_arb_drr.sv`` (116 of 123 lines, 43 of 56 branches). It misses the
+  deficit of a passed class that went idle while positive, and some arms of
+  the second choice of a cycle.
+* ``hnt_top.sv`` (34 of 36 lines, 14 of 16 branches).
 * ``hnt_msg_err.sv`` (138 of 145 lines). The ``default`` arms of the kind
   rotation and of the ready-flag select are never taken, because the kind
   holds one of its three legal values. They keep every index in range and
   cannot be reached from the ports.
-* ``hnt_tag_table.sv`` (160 of 163 lines, 101 of 104 branches). Three
-  encodings of ``cpl_timeout_range`` (25 us, 10 ms and 150 ms) are never
-  selected. A configuration test that steps the field through every encoding
-  would hit them.
-* ``hnt_tx_arb_queue.sv`` holds most of the missed branches of
-  ``hnt_tx_arb``. Several are the drop arms on function reset, which a queue
-  can take only with the matching ``DropAll`` value, so they cannot be hit in
-  the other parameterizations. The exclusion list selects lines, not
-  parameterizations, so these arms are still counted as missed.
-* ``hnt_tx_arb_drr.sv`` misses two arms: the deficit of a passed class that
-  went idle while positive, and a second TLP of a class that the first choice
-  passed over.
-* ``hnt_fifo.sv`` and ``hnt_skid.sv`` miss one and two branches of their
-  pointer and hold logic in the instances that never fill.
+* ``hnt_tag_table.sv`` (164 of 167 lines, 104 of 108 branches). Three
+  encodings of ``cpl_timeout_range`` are never selected.
+* ``hnt_tx_arb_queue.sv`` holds most of the other missed branches of
+  ``hnt_tx_arb``, among them drop arms that a queue takes only with the
+  matching ``DropAll`` value.
 
 Cover points
 ------------
@@ -200,66 +194,67 @@ clear the counts.
      - Hits
    * - ``rx_two_starts``
      - Two TLPs start in one receive beat.
-     - 632
+     - 1,256
    * - ``rx_two_cpl_starts``
      - Two completions start in one receive beat.
-     - 71
+     - 464
    * - ``tx_end_then_start``
      - A transmitted TLP ends in lane 0 and the next starts in lane 1.
-     - 7,495
+     - 11,199
    * - ``tx_wait_on_end``
      - ``tx_wait`` holds a beat that ends a TLP.
-     - 13,361
+     - 22,585
    * - ``tx_ur_completion``
      - A UR completion is sent.
-     - 54
+     - 210
    * - ``err_malformed`` to ``err_fc_protocol``
      - Each of the eight bits of ``err_event`` pulses.
-     - 1 to 105 each
+     - 2 to 398 each
    * - ``cfg_mps_change_busy``
      - An MPS change is acknowledged while a DMA write is open.
-     - 6
+     - 11
    * - ``cfg_mrrs_change_busy``
      - An MRRS change is acknowledged while a read is outstanding.
-     - 6
+     - 9
    * - ``cfg_rcb_change_busy``
      - An RCB change is acknowledged while a read is outstanding.
-     - 6
+     - 10
    * - ``cfg_bme_clear_busy``
      - ``bme`` is cleared while DMA traffic is open.
-     - 11
+     - 16
    * - ``flr_busy``
      - FLR is acknowledged while DMA traffic is open.
-     - 8
+     - 16
    * - ``link_down_busy``
      - The link goes down while DMA traffic is open.
-     - 3
+     - 12
    * - ``dma_write_aborted``
      - A write done response has ``aborted`` set.
-     - 70
+     - 129
    * - ``dma_read_error_beat``
      - A read-data beat with ``err`` is taken.
-     - 7,992
+     - 5,026
    * - ``corner_ur_wait``
      - ``tx_wait`` holds a beat that ends a maximum-size write and starts a
        UR completion.
      - 11
    * - ``corner_mps_512_to_128``
      - MPS is lowered from 512 to 128 bytes while a 4 KB DMA write is open.
-     - 2
+     - 3
    * - ``corner_discard_then_start``
      - A nullified TLP ends in lane 0 of the beat where the next TLP starts.
-     - 457
+     - 638
    * - ``corner_flr_200_tags``
      - FLR is acknowledged with at least 200 reads outstanding.
      - 3
    * - ``corner_msix_behind_cq``
      - A 4-byte DMA write (an MSI-X message) is accepted while a 16-byte write
        (a completion-queue entry) is open.
-     - 485
+     - 820
 
-The five corner cases of the requirements are the ``corner_`` points, and
-the report prints the hits of each. There is no cover point yet for two TLP
+Hits are those of the run at ``f719bfd``. The five corner cases of the
+requirements are the ``corner_`` points, and the report prints the hits of
+each. There is no cover point yet for two TLP
 starts in one transmit beat, which the arbiter now sends. The unit tests of
 the arbiter check that case themselves (``tx_arb_pairs_1`` and ``_2``).
 
@@ -270,24 +265,12 @@ fails when one is missed, so those goals are covered whenever it passes.
 Known gaps
 ----------
 
-* Four tests fail under Verilator and are not merged. Each passes in the
-  simulator in ``make test``:
-
-  - ``tx_arb_pairs_2``: the testbench's own goal "a beat with two starts
-    meets ``tx_wait``" is not reached with Verilator's random sequence.
-  - ``dr2_log_full``: "16-byte read sent 10 cycles after its request, log
-    full and nothing delivered", on the new per-line completion log.
-  - ``err_each_case`` and ``err_messages``: the expected header log of a
-    posted BAR miss is taken from another TLP by the testbench under
-    Verilator. The logged header is the BAR-miss write.
-
-  The sixteen failures of the earlier run (``msg_err``, ``rx_parse``,
-  ``tag_cpl``, ``tx_arb_reset_2`` and ``err_*`` tests) are down to the last
-  two of these. The others pass now, after fixes to their testbenches.
-* The target stays red while any of these failures stands, even though the
-  figures are above 90 %.
-* ``make coverage`` is not part of ``make ci``. Its measured 48 minutes alone
-  are three times the 15 minutes that CI aims at. Builds use ``-O0`` because
+* No test fails under Verilator alone at ``f719bfd``. The sixteen such
+  failures of the first run were testbench faults (a stale class handle, an
+  expectation ahead of its RTL, a monitor that dropped a TLP finished at link
+  down) or were not reproduced, and are gone.
+* ``make coverage`` is not part of ``make ci``. Its measured 24 minutes alone
+  are more than the 15 minutes that CI aims at. Builds use ``-O0`` because
   the testbench tasks are inlined into one coroutine per ``initial`` block
   (one file of 16 MB of C++ for the top-level testbench).
 * Line coverage does not see continuous assignments, so logic written as
