@@ -280,6 +280,13 @@ slow corner.
      - 474,777
      - 50
      - ``u_rx_fc``, ``u_tag_cpl``, ``u_tx_arb``
+   * - f719bfd
+     - -256.3
+     - -8,077.4
+     - 94
+     - 482,833
+     - 50
+     - ``u_tx_arb``, ``u_rx_fc``
 
 The failing paths are fixed in the RTL of each unit. The clock is not
 relaxed.
