@@ -3,6 +3,7 @@ hnt_tx_arb_pkg.sv
 hnt_tx_req_pkg.sv
 hnt_fifo.sv
 hnt_tx_req_align.sv
+hnt_tx_req_split.sv
 hnt_tx_req_wr.sv
 hnt_tx_req_rd.sv
 hnt_tx_req.sv

@@ -32,6 +32,7 @@ hnt_tx_req.files.f
 ../rtl/tx/hnt_tx_req_pkg.sv
 ../rtl/common/hnt_fifo.sv
 ../rtl/tx/hnt_tx_req_align.sv
+../rtl/tx/hnt_tx_req_split.sv
 ../rtl/tx/hnt_tx_req_wr.sv
 ../rtl/tx/hnt_tx_req_rd.sv
 ../rtl/tx/hnt_tx_req.sv

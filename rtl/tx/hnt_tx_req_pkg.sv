@@ -17,6 +17,34 @@ package hnt_tx_req_pkg;
   localparam int unsigned MaxMps = 512;
   localparam int unsigned MaxMrrs = 4096;
 
+  // WRITE ENGINE
+  typedef struct packed {
+    size_e mps;
+    logic  ro_en;
+    logic  ns_en;
+    rid_t  requester_id;
+    logic  bme;
+  } wr_cfg_t;
+
+  // Header and beat plan of one write TLP, or of an aborted request
+  typedef struct packed {
+    logic                aborted;
+    logic [HdrW-1:0]     hdr;
+    logic                four_dw;
+    logic [TlpBeatW-1:0] beats;
+    logic [RotW-1:0]     rotation;
+    logic                advance_first;  // first beat takes a new data beat
+    logic                advance_last;
+    logic                newest_mid;     // middle beats read the newest data beat alone
+    logic                newest_last;
+    logic [DwIdxW-1:0]   eop_dw;
+    hnt_tx_meta_t        meta;
+    logic                last;           // last TLP of its request
+    logic [DmaIdW-1:0]   id;
+    logic [BeatCntW-1:0] end_beat;
+    logic [ReqBeatW-1:0] discard;        // data beats to drop for an abort
+  } wr_plan_t;
+
   // SIZES
   function automatic logic [ChunkW-1:0] mps_bytes(size_e size);
     logic [ChunkW-1:0] bytes;
