@@ -9,5 +9,6 @@ hnt_tx_req_rd.sv
 hnt_tx_req.sv
 hnt_msg_err.sv
 hnt_tx_stream_props.sv
+hnt_tx_req_env_fv.sv
 hnt_tx_req_fv.sv
 hnt_tx_req_order_fv.sv

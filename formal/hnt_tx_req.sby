@@ -38,5 +38,6 @@ hnt_tx_req.files.f
 ../rtl/tx/hnt_tx_req.sv
 ../rtl/ctl/hnt_msg_err.sv
 hnt_tx_stream_props.sv
+hnt_tx_req_env_fv.sv
 hnt_tx_req_fv.sv
 hnt_tx_req_order_fv.sv

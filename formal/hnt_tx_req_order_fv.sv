@@ -24,35 +24,35 @@ module hnt_tx_req_order_fv
   typedef logic [CountW-1:0] count_t;
 
   // DESIGN
-  // Payload, message content, reads and error events are tied off. The order rule reads
-  // only handshakes, start beats and the split of the write data.
-  beat_t                            dma_wr_data;
-  hnt_msg_t                         msg_tx;
-  hnt_err_evt_t     [NumErrSrc-1:0] err;
-  logic                             cfg_adopted;
-  logic                             dma_wr_req_ready;
-  logic                             dma_wr_data_ready;
-  logic                             dma_wr_done_valid;
-  hnt_dma_wr_done_t                 dma_wr_done;
-  logic                             dma_rd_req_ready;
-  logic                             tag_req_valid;
-  hnt_tag_req_t                     tag_req;
-  logic                             p_valid;
-  hnt_tx_beat_t                     p_beat;
-  hnt_tx_meta_t                     p_meta;
-  logic                             np_valid;
-  hnt_tx_beat_t                     np_beat;
-  hnt_tx_meta_t                     np_meta;
-  logic                             req_idle;
-  logic                             msg_accept;
-  logic                             msg_wait;
-  logic                             msg_release;
+  // Message content, reads and error events are tied off. The order rule reads only
+  // handshakes, start beats and the split of the write data.
+  hnt_msg_t                     msg_tx;
+  hnt_err_evt_t [NumErrSrc-1:0] err;
+  logic                         cfg_adopted;
+  logic                         p_valid;
+  hnt_tx_beat_t                 p_beat;
+  hnt_tx_meta_t                 p_meta;
+  logic                         np_valid;
+  hnt_tx_beat_t                 np_beat;
+  hnt_tx_meta_t                 np_meta;
+  logic                         msg_accept;
+  logic                         msg_wait;
+  logic                         msg_release;
+  logic                         started_q;
+  logic                         wr_req_fire;
+  logic                         wr_data_fire;
+  logic         [     LowW-1:0] head_low;
+  logic         [  DmaLenW-1:0] head_len;
+  logic         [   BeatsW-1:0] taken_q;  // beats of the head write taken
 
-  assign dma_wr_data = '0;
-  assign msg_tx      = '0;
-  assign err         = '0;
+  assign msg_tx = '0;
+  assign err    = '0;
 
-  hnt_tx_req u_tx_req (
+  hnt_tx_req_env_fv #(
+      .PendDepth(PendDepth),
+      .MaxLen   (MaxLen),
+      .LowW     (LowW)
+  ) u_env (
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg_next_i         (cfg_i),
@@ -60,20 +60,12 @@ module hnt_tx_req_order_fv
       .cfg_adopted_o      (cfg_adopted),
       .fn_reset_i         (1'b0),
       .dma_wr_req_valid_i (dma_wr_req_valid_i),
-      .dma_wr_req_ready_o (dma_wr_req_ready),
       .dma_wr_req_i       (dma_wr_req_i),
       .dma_wr_data_valid_i(dma_wr_data_valid_i),
-      .dma_wr_data_ready_o(dma_wr_data_ready),
-      .dma_wr_data_i      (dma_wr_data),
       .dma_wr_data_last_i (dma_wr_data_last_i),
-      .dma_wr_done_valid_o(dma_wr_done_valid),
-      .dma_wr_done_o      (dma_wr_done),
       .dma_rd_req_valid_i (1'b0),
-      .dma_rd_req_ready_o (dma_rd_req_ready),
       .dma_rd_req_i       ('0),
-      .tag_req_valid_o    (tag_req_valid),
       .tag_req_ready_i    (1'b0),
-      .tag_req_o          (tag_req),
       .tag_gnt_i          ('0),
       .p_valid_o          (p_valid),
       .p_ready_i          (p_ready_i),
@@ -86,7 +78,12 @@ module hnt_tx_req_order_fv
       .msg_accept_i       (msg_accept),
       .msg_wait_i         (msg_wait),
       .msg_release_o      (msg_release),
-      .fn_idle_o          (req_idle)
+      .started_o          (started_q),
+      .wr_req_fire_o      (wr_req_fire),
+      .wr_data_fire_o     (wr_data_fire),
+      .head_low_o         (head_low),
+      .head_len_o         (head_len),
+      .taken_o            (taken_q)
   );
 
   logic                           msg_err_adopted;
@@ -138,15 +135,13 @@ module hnt_tx_req_order_fv
   );
 
   // RESET AND CONFIGURATION
-  // Reset is held in the first cycle. The configuration is fixed with bme set, and writes
-  // come only once the request unit has taken it, so no write is aborted.
-  logic     started_q = 1'b0;
+  // The configuration is fixed with bme set, and writes come only once the request unit has
+  // taken it, so no write is aborted.
   hnt_cfg_t cfg_q;
   logic     adopted_q;
 
   always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-    cfg_q     <= cfg_i;
+    cfg_q <= cfg_i;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,72 +153,56 @@ module hnt_tx_req_order_fv
   end
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
+    if (started_q) begin
       assume (cfg_i == cfg_q);
     end
     assume (cfg_i.bme);
   end
 
-  // APPLICATION HANDSHAKES
-  logic            wr_req_stall_q;
-  logic            wr_data_stall_q;
-  logic            msg_stall_q;
-  hnt_dma_wr_req_t wr_req_q;
-  logic            wr_last_q;
+  // MESSAGE HANDSHAKE AND WRITE PLACEMENT
+  logic msg_stall_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_req_stall_q  <= 1'b0;
-      wr_data_stall_q <= 1'b0;
-      msg_stall_q     <= 1'b0;
+      msg_stall_q <= 1'b0;
     end else begin
-      wr_req_stall_q  <= dma_wr_req_valid_i && !dma_wr_req_ready;
-      wr_data_stall_q <= dma_wr_data_valid_i && !dma_wr_data_ready;
-      msg_stall_q     <= msg_tx_valid_i && !msg_tx_ready;
+      msg_stall_q <= msg_tx_valid_i && !msg_tx_ready;
     end
   end
 
-  always_ff @(posedge clk) begin
-    wr_req_q  <= dma_wr_req_i;
-    wr_last_q <= dma_wr_data_last_i;
+  always_comb begin
+    if (started_q && rst_n) begin
+      if (msg_stall_q) begin
+        assume (msg_tx_valid_i);
+      end
+      if (dma_wr_req_valid_i) begin
+        assume (adopted_q);
+        assume (dma_wr_req_i.addr[AddrW-1:LowW] == '0);
+      end
+    end
   end
 
   // WRITE SPLIT REFERENCE
   // Writes lie in the first 4 KB page, since the split at MPS and 4 KB depends on the address
   // bits below 4 KB alone, and every 4 KB boundary is an MPS boundary.
-  // Per write: the address bits below 4 KB and the length. A data beat holds a TLP end where
-  // a byte is followed by an MPS boundary, and at the last byte of the write.
-  logic   [      PendDepth-1:0][   LowW-1:0] pend_low_q;
-  logic   [      PendDepth-1:0][DmaLenW-1:0] pend_len_q;
-  logic   [      PendDepth-1:0][ BeatsW-1:0] pend_beats_q;
-  logic   [$clog2(PendDepth):0]              pend_count_q;
-  logic   [         BeatsW-1:0]              taken_q;  // beats of the head write taken
-  logic                                      wr_req_fire;
-  logic                                      wr_data_fire;
-  logic   [         BeatsW-1:0]              new_beats;
-  logic   [                3:0]              mps_shift;
-  logic   [     DmaLenW+LowW:0]              beat_lo;
-  logic   [     DmaLenW+LowW:0]              beat_hi;
-  logic                                      beat_has_last;
-  count_t                                    beat_ends;
-  count_t                                    ends_taken_q;  // write TLPs whose last byte was taken
-  count_t                                    ends_now;
-
-  assign wr_req_fire = dma_wr_req_valid_i && dma_wr_req_ready;
-  assign wr_data_fire = dma_wr_data_valid_i && dma_wr_data_ready;
-  assign new_beats = BeatsW'(((DmaLenW + 1)'(dma_wr_req_i.len) + (DmaLenW + 1)'(63)) >> 6);
+  // A data beat holds a TLP end where a byte is followed by an MPS boundary, and at the last
+  // byte of the write.
+  logic   [           3:0] mps_shift;
+  logic   [DmaLenW+LowW:0] beat_lo;
+  logic   [DmaLenW+LowW:0] beat_hi;
+  logic                    beat_has_last;
+  count_t                  beat_ends;
+  count_t                  ends_taken_q;  // write TLPs whose last byte was taken
+  count_t                  ends_now;
 
   // MPS of 128 << mps bytes, at most 512
   assign mps_shift = (cfg_q.mps == Size128) ? 4'd7 : (cfg_q.mps == Size256) ? 4'd8 : 4'd9;
 
   // Absolute byte positions of the beat's first and last byte, from the 4 KB page start
   assign beat_has_last = dma_wr_data_last_i;
-  assign beat_lo = (DmaLenW + LowW + 1)'(pend_low_q[0]) + ((DmaLenW + LowW + 1)'(taken_q) << 6);
+  assign beat_lo = (DmaLenW + LowW + 1)'(head_low) + ((DmaLenW + LowW + 1)'(taken_q) << 6);
   assign beat_hi = beat_has_last
-      ? (DmaLenW + LowW + 1)'(pend_low_q[0]) + (DmaLenW + LowW + 1)'(pend_len_q[0]) - 1'b1
+      ? (DmaLenW + LowW + 1)'(head_low) + (DmaLenW + LowW + 1)'(head_len) - 1'b1
       : beat_lo + (DmaLenW + LowW + 1)'(63);
   assign beat_ends = count_t'(((beat_hi + 1'b1) >> mps_shift) - (beat_lo >> mps_shift))
       + count_t'(beat_has_last && (((beat_hi + 1'b1) & ((1 << mps_shift) - 1)) != '0));
@@ -231,57 +210,9 @@ module hnt_tx_req_order_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_count_q <= '0;
-      taken_q      <= '0;
       ends_taken_q <= '0;
     end else begin
-      logic pop;
-      pop = wr_data_fire && dma_wr_data_last_i;
-      if (pop) begin
-        for (int i = 0; i < PendDepth - 1; i++) begin
-          pend_low_q[i]   <= pend_low_q[i+1];
-          pend_len_q[i]   <= pend_len_q[i+1];
-          pend_beats_q[i] <= pend_beats_q[i+1];
-        end
-        taken_q <= '0;
-      end else if (wr_data_fire) begin
-        taken_q <= taken_q + 1'b1;
-      end
-      if (wr_req_fire) begin
-        pend_low_q[pend_count_q-$clog2(PendDepth)'(pop)]   <= dma_wr_req_i.addr[LowW-1:0];
-        pend_len_q[pend_count_q-$clog2(PendDepth)'(pop)]   <= dma_wr_req_i.len;
-        pend_beats_q[pend_count_q-$clog2(PendDepth)'(pop)] <= new_beats;
-      end
-      pend_count_q <= pend_count_q + ($clog2(
-          PendDepth
-      ) + 1)'(wr_req_fire) - ($clog2(
-          PendDepth
-      ) + 1)'(pop);
       ends_taken_q <= ends_now;
-    end
-  end
-
-  always_comb begin
-    if (started_q && rst_n) begin
-      if (wr_req_stall_q) begin
-        assume (dma_wr_req_valid_i && (dma_wr_req_i == wr_req_q));
-      end
-      if (wr_data_stall_q) begin
-        assume (dma_wr_data_valid_i && (dma_wr_data_last_i == wr_last_q));
-      end
-      if (msg_stall_q) begin
-        assume (msg_tx_valid_i);
-      end
-      if (dma_wr_req_valid_i) begin
-        assume (adopted_q);
-        assume ((dma_wr_req_i.len != '0) && (dma_wr_req_i.len <= DmaLenW'(MaxLen)));
-        assume (dma_wr_req_i.addr[AddrW-1:LowW] == '0);
-        assume (pend_count_q < ($clog2(PendDepth) + 1)'(PendDepth));
-      end
-      if (dma_wr_data_valid_i) begin
-        assume (pend_count_q != '0);
-        assume (dma_wr_data_last_i == (taken_q == pend_beats_q[0] - 1'b1));
-      end
     end
   end
 
