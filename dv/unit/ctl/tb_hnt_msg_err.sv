@@ -588,6 +588,25 @@ module tb_hnt_msg_err;
     cycle++;
   endtask
 
+  // CYCLE HELPERS
+  task automatic run_cycles(int unsigned count);
+    repeat (count) begin
+      @(negedge clk);
+      step();
+    end
+  endtask
+
+  // The count goes on from the caller's, which a later wait may share.
+  task automatic wait_taken(string what, inout int unsigned count);
+    while (!tx_taken) begin
+      @(negedge clk);
+      step();
+      if (++count > 50) begin
+        $fatal(1, "%s", what);
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int unsigned total;
@@ -644,23 +663,14 @@ module tb_hnt_msg_err;
       inject_evt       = random_evt();
       inject_evt.etype = err_e'(n % NumErrTypes);
       inject_pending   = 1'b1;
-      repeat (6) begin
-        @(negedge clk);
-        step();
-      end
+      run_cycles(6);
       if (!msg_valid) begin
         fail("no error message formed");
       end
       directed_reset = 1 + n % 3;
-      repeat (5) begin
-        @(negedge clk);
-        step();
-      end
+      run_cycles(5);
       hold_ready = 1'b0;
-      repeat (20) begin
-        @(negedge clk);
-        step();
-      end
+      run_cycles(20);
       for (int k = 0; k < NumKinds; k++) begin
         if (causes[k] != 0) begin
           fail($sformatf("error message %0d lost across a function reset", k));
@@ -676,13 +686,7 @@ module tb_hnt_msg_err;
       directed_delay = ReleaseCases[i];
       offer_now      = 1'b1;
       n              = 0;
-      while (!tx_taken) begin
-        @(negedge clk);
-        step();
-        if (++n > 50) begin
-          $fatal(1, "directed message not taken");
-        end
-      end
+      wait_taken("directed message not taken", n);
       // an error while the message waits must not overtake it
       inject_evt             = random_evt();
       inject_evt.etype       = ErrPoisoned;
@@ -705,10 +709,7 @@ module tb_hnt_msg_err;
              ReleaseCases[i]
              ));
       end
-      repeat (20) begin
-        @(negedge clk);
-        step();
-      end
+      run_cycles(20);
     end
     // directed: an application message still waiting for its release when a function reset
     // starts is dropped with the write TLPs it waits for, and the next one is sent as usual
@@ -718,17 +719,8 @@ module tb_hnt_msg_err;
       directed_delay = 1000;
       offer_now      = 1'b1;
       k              = 0;
-      while (!tx_taken) begin
-        @(negedge clk);
-        step();
-        if (++k > 50) begin
-          $fatal(1, "directed message not taken");
-        end
-      end
-      repeat (1 + n * 3) begin
-        @(negedge clk);
-        step();
-      end
+      wait_taken("directed message not taken", k);
+      run_cycles(1 + n * 3);
       if (!msg_wait || msg_valid) begin
         fail("directed message not waiting for its release");
       end
@@ -747,13 +739,7 @@ module tb_hnt_msg_err;
       directed_delay = n;
       offer_now      = 1'b1;
       k              = 0;
-      while (!tx_taken) begin
-        @(negedge clk);
-        step();
-        if (++k > 50) begin
-          $fatal(1, "message after a function reset not taken");
-        end
-      end
+      wait_taken("message after a function reset not taken", k);
       while (app_waiting) begin
         @(negedge clk);
         step();
@@ -790,10 +776,7 @@ module tb_hnt_msg_err;
 
     // drain: every cause must have been answered
     draining = 1'b1;
-    repeat (DrainCycles) begin
-      @(negedge clk);
-      step();
-    end
+    run_cycles(DrainCycles);
     for (int k = 0; k < NumKinds; k++) begin
       if (causes[k] != 0) begin
         fail($sformatf("error message %0d never sent", k));

@@ -968,6 +968,47 @@ module tb_hnt_tx_req;
     cur_rid   = rid;
   endtask
 
+  // Change Bus Master Enable alone
+  task automatic set_bme(bit bme, int unsigned limit = 0);
+    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, bme, limit);
+  endtask
+
+  // Bus Master Enable cleared and set again a few cycles apart
+  task automatic bme_pulse();
+    repeat ($urandom % 6) @(posedge clk);
+    set_bme(1'b0, WithdrawAdopt);
+    repeat (1 + $urandom % 8) @(posedge clk);
+    set_bme(1'b1, WithdrawAdopt);
+  endtask
+
+  // BOUNDED WAITS
+  task automatic wait_tag_req(int unsigned limit, string what);
+    int unsigned n;
+    n = 0;
+    while (!tag_req_valid) begin
+      @(posedge clk);
+      if (++n > limit) $fatal(1, "%s", what);
+    end
+  endtask
+
+  task automatic wait_wr_accepted(int unsigned limit, string what);
+    int unsigned n;
+    n = 0;
+    while (wr_todo.size() != 0) begin
+      @(posedge clk);
+      if (++n > limit) $fatal(1, "%s", what);
+    end
+  endtask
+
+  task automatic wait_rd_accepted(int unsigned limit, string what);
+    int unsigned n;
+    n = 0;
+    while (rd_todo.size() != 0) begin
+      @(posedge clk);
+      if (++n > limit) $fatal(1, "%s", what);
+    end
+  endtask
+
   task automatic random_phase(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
       if ($urandom % 3 != 0) wr_todo.push_back(new_write(rand_addr(), rand_len()));
@@ -1122,13 +1163,13 @@ module tb_hnt_tx_req;
       else rd_todo.push_back(new_read(base + longint'($urandom % 64), 1000 + $urandom % 9000));
     end
     repeat (60 + $urandom % 200) @(posedge clk);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0);
+    set_bme(1'b0);
     for (int unsigned i = 0; i < 4; i++) begin
       wr_todo.push_back(new_write(64'h0000_0040_0000_0000 * longint'(i + 1), 300));
       rd_todo.push_back(new_read(64'h0000_0080_0000_0000 * longint'(i + 1) + 5, 700));
     end
     wait_quiet(200000);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1);
+    set_bme(1'b1);
     allow_abort = 1'b0;
     check_order = 1'b1;
   endtask
@@ -1138,7 +1179,6 @@ module tb_hnt_tx_req;
   // of the read into a placeholder, which stays one when bme is set again before its grant.
   task automatic withdraw_one(bit bme_clear);
     rd_c         r;
-    int unsigned n;
     int unsigned placeholders;
     int unsigned withdrawn;
     relaxed      = 1'b1;
@@ -1150,25 +1190,17 @@ module tb_hnt_tx_req;
     r.ro = 1'b1;
     r.ns = 1'b1;
     rd_todo.push_back(r);
-    n = 0;
-    while (!tag_req_valid) begin
-      @(posedge clk);
-      if (++n > 200) $fatal(1, "read %0d: no tag request", r.idx);
-    end
+    wait_tag_req(200, $sformatf("read %0d: no tag request", r.idx));
     repeat ($urandom % 8) @(posedge clk);
     placeholders = n_placeholders;
     withdrawn    = n_withdrawn;
     if (bme_clear) begin
       allow_abort = 1'b1;
-      set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0, WithdrawAdopt);
+      set_bme(1'b0, WithdrawAdopt);
       if (n_withdrawn == withdrawn)
         fail($sformatf("read %0d: tag request not withdrawn for bme", r.idx));
       withdrawn = n_withdrawn;
-      n = 0;
-      while (!tag_req_valid) begin
-        @(posedge clk);
-        if (++n > 200) $fatal(1, "read %0d: no placeholder presented", r.idx);
-      end
+      wait_tag_req(200, $sformatf("read %0d: no placeholder presented", r.idx));
       repeat ($urandom % 12) @(posedge clk);
     end
     set_cfg(size_e'($urandom % 8), size_e'((int'(cur_mrrs) + 1 + $urandom % 5) % 6), !cur_ro_en,
@@ -1253,7 +1285,7 @@ module tb_hnt_tx_req;
     check_order  = 1'b0;
     np_ready_pm  = 1000;
     tag_ready_pm = 0;
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0);
+    set_bme(1'b0);
     placeholders = n_placeholders;
     tlps         = n_rd_tlps;
     first        = new_read(64'h0000_0000_7000_0010, 3000);
@@ -1266,7 +1298,7 @@ module tb_hnt_tx_req;
       if (++n > 200) $fatal(1, "bme read case: reads not accepted");
     end
     repeat (5) @(posedge clk);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    set_bme(1'b1, WithdrawAdopt);
     repeat (5) @(posedge clk);
     tag_ready_pm = 1000;
     wait_quiet(20000);
@@ -1288,7 +1320,6 @@ module tb_hnt_tx_req;
     rd_c         waiting;
     rd_c         queued       [2];
     rd_c         after;
-    int unsigned n;
     int unsigned placeholders;
     allow_abort  = 1'b1;
     np_ready_pm  = 1000;
@@ -1297,25 +1328,14 @@ module tb_hnt_tx_req;
     waiting      = new_read(64'h0000_0000_7200_0010, 1 + $urandom % 5000);
     waiting.want = WantAbort;
     rd_todo.push_back(waiting);
-    n = 0;
-    while (!tag_req_valid) begin
-      @(posedge clk);
-      if (++n > 200) $fatal(1, "bme queued read case: no tag request");
-    end
+    wait_tag_req(200, "bme queued read case: no tag request");
     foreach (queued[i]) begin
       queued[i]      = new_read(64'h0000_0000_7300_0000 + 64'h10_0000 * i, 1 + $urandom % 3000);
       queued[i].want = WantAbort;
       rd_todo.push_back(queued[i]);
     end
-    n = 0;
-    while (rd_todo.size() != 0) begin
-      @(posedge clk);
-      if (++n > 200) $fatal(1, "bme queued read case: queued reads not accepted");
-    end
-    repeat ($urandom % 6) @(posedge clk);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0, WithdrawAdopt);
-    repeat (1 + $urandom % 8) @(posedge clk);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    wait_rd_accepted(200, "bme queued read case: queued reads not accepted");
+    bme_pulse();
     after      = new_read(64'h0000_0000_7400_0000, 1 + $urandom % 3000);
     after.want = WantSent;
     rd_todo.push_back(after);
@@ -1338,40 +1358,28 @@ module tb_hnt_tx_req;
     wr_c         stall   [3];
     wr_c         queued  [3];
     wr_c         after;
-    int unsigned n;
     int unsigned aborted;
     allow_abort = 1'b1;
     p_ready_pm  = 1000;
     data_pm     = 1000;
     aborted     = n_aborted_wr;
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0);
+    set_bme(1'b0);
     foreach (stall[i]) begin
       stall[i]      = new_write(64'h0000_0000_7500_0000 + 64'h10_0000 * i, 1000 + $urandom % 3000);
       stall[i].want = WantAbort;
       if (i == 0) stall[i].limit = 0;
       wr_todo.push_back(stall[i]);
     end
-    n = 0;
-    while (wr_todo.size() != 0) begin
-      @(posedge clk);
-      if (++n > 200) $fatal(1, "bme queued write case: aborted writes not accepted");
-    end
+    wait_wr_accepted(200, "bme queued write case: aborted writes not accepted");
     repeat (10) @(posedge clk);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    set_bme(1'b1, WithdrawAdopt);
     foreach (queued[i]) begin
       queued[i]      = new_write(64'h0000_0000_7600_0000 + 64'h10_0000 * i, 1 + $urandom % 3000);
       queued[i].want = WantAbort;
       wr_todo.push_back(queued[i]);
     end
-    n = 0;
-    while (wr_todo.size() != 0) begin
-      @(posedge clk);
-      if (++n > 200) $fatal(1, "bme queued write case: writes behind the stall not accepted");
-    end
-    repeat ($urandom % 6) @(posedge clk);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0, WithdrawAdopt);
-    repeat (1 + $urandom % 8) @(posedge clk);
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    wait_wr_accepted(200, "bme queued write case: writes behind the stall not accepted");
+    bme_pulse();
     after      = new_write(64'h0000_0000_7700_0000, 1 + $urandom % 3000);
     after.want = WantSent;
     wr_todo.push_back(after);
@@ -1415,7 +1423,7 @@ module tb_hnt_tx_req;
     adopted = 1'b0;
     fork
       begin
-        set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b0);
+        set_bme(1'b0);
         adopted = 1'b1;
       end
     join_none
@@ -1428,7 +1436,7 @@ module tb_hnt_tx_req;
       @(posedge clk);
       if (++n > 500) $fatal(1, "abort order case: bme clear not adopted");
     end
-    set_cfg(cur_mps, cur_mrrs, cur_ro_en, cur_ns_en, cur_rid, 1'b1, WithdrawAdopt);
+    set_bme(1'b1, WithdrawAdopt);
     queued = n_msgs;
     tlps   = n_rd_tlps;
     // a short write may have all its data taken already
