@@ -590,7 +590,8 @@ module hnt_top
   hnt_fc_cnt_t       limit_q;
   hnt_fc_cnt_t       consumed_q;
   hnt_fc_cnt_t       consumed_d;
-  logic        [2:0] infinite_q;
+  logic        [2:0] hdr_infinite_q;  // per class, zero in InitFC
+  logic        [2:0] data_infinite_q;
   logic              init_seen_q;
   logic        [2:0] over_limit;
 
@@ -604,21 +605,37 @@ module hnt_top
   // An UpdateFC that would leave too many credits outstanding is ignored for its type.
   logic [2:0] update_ok;
 
-  function automatic logic update_fits(logic [HdrCrW-1:0] hdr_limit, logic [HdrCrW-1:0] hdr_used,
-                                       logic [DataCrW-1:0] data_limit,
-                                       logic [DataCrW-1:0] data_used);
-    return (HdrCrW'(hdr_limit - hdr_used) <= HdrCrW'(MaxHdrOutstanding))
-        && (DataCrW'(data_limit - data_used) <= DataCrW'(MaxDataOutstanding));
+  // A type advertised infinite is left out of the check of its class.
+  function automatic logic update_fits(
+      logic hdr_infinite, logic [HdrCrW-1:0] hdr_limit, logic [HdrCrW-1:0] hdr_used,
+      logic data_infinite, logic [DataCrW-1:0] data_limit, logic [DataCrW-1:0] data_used);
+    return (hdr_infinite || (HdrCrW'(hdr_limit - hdr_used) <= HdrCrW'(MaxHdrOutstanding)))
+        && (data_infinite || (DataCrW'(data_limit - data_used) <= DataCrW'(MaxDataOutstanding)));
   endfunction
 
   assign update_ok[0] = !init_seen_q || update_fits(
-      fc_limit_q.ph, consumed_q.ph, fc_limit_q.pd, consumed_q.pd
+      hdr_infinite_q[0],
+      fc_limit_q.ph,
+      consumed_q.ph,
+      data_infinite_q[0],
+      fc_limit_q.pd,
+      consumed_q.pd
   );
   assign update_ok[1] = !init_seen_q || update_fits(
-      fc_limit_q.nph, consumed_q.nph, fc_limit_q.npd, consumed_q.npd
+      hdr_infinite_q[1],
+      fc_limit_q.nph,
+      consumed_q.nph,
+      data_infinite_q[1],
+      fc_limit_q.npd,
+      consumed_q.npd
   );
   assign update_ok[2] = !init_seen_q || update_fits(
-      fc_limit_q.cplh, consumed_q.cplh, fc_limit_q.cpld, consumed_q.cpld
+      hdr_infinite_q[2],
+      fc_limit_q.cplh,
+      consumed_q.cplh,
+      data_infinite_q[2],
+      fc_limit_q.cpld,
+      consumed_q.cpld
   );
 
   always_comb begin
@@ -643,27 +660,29 @@ module hnt_top
         endcase
       end
     end
-    over_limit[0] = !infinite_q[0] &&
-        (!within_limit(DataCrW'(limit_q.ph), DataCrW'(consumed_d.ph), HdrCrW) ||
-         !within_limit(limit_q.pd, consumed_d.pd, DataCrW));
-    over_limit[1] = !infinite_q[1] &&
-        (!within_limit(DataCrW'(limit_q.nph), DataCrW'(consumed_d.nph), HdrCrW) ||
-         !within_limit(limit_q.npd, consumed_d.npd, DataCrW));
-    over_limit[2] = !infinite_q[2] &&
-        (!within_limit(DataCrW'(limit_q.cplh), DataCrW'(consumed_d.cplh), HdrCrW) ||
-         !within_limit(limit_q.cpld, consumed_d.cpld, DataCrW));
+    over_limit[0] = (!hdr_infinite_q[0] &&
+                     !within_limit(DataCrW'(limit_q.ph), DataCrW'(consumed_d.ph), HdrCrW)) ||
+        (!data_infinite_q[0] && !within_limit(limit_q.pd, consumed_d.pd, DataCrW));
+    over_limit[1] = (!hdr_infinite_q[1] &&
+                     !within_limit(DataCrW'(limit_q.nph), DataCrW'(consumed_d.nph), HdrCrW)) ||
+        (!data_infinite_q[1] && !within_limit(limit_q.npd, consumed_d.npd, DataCrW));
+    over_limit[2] = (!hdr_infinite_q[2] &&
+                     !within_limit(DataCrW'(limit_q.cplh), DataCrW'(consumed_d.cplh), HdrCrW)) ||
+        (!data_infinite_q[2] && !within_limit(limit_q.cpld, consumed_d.cpld, DataCrW));
   end
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      limit_q     <= '0;
-      consumed_q  <= '0;
-      infinite_q  <= '1;
-      init_seen_q <= 1'b0;
+      limit_q         <= '0;
+      consumed_q      <= '0;
+      hdr_infinite_q  <= '1;
+      data_infinite_q <= '1;
+      init_seen_q     <= 1'b0;
     end else if (link_reset) begin
-      consumed_q  <= '0;
-      infinite_q  <= '1;
-      init_seen_q <= 1'b0;
+      consumed_q      <= '0;
+      hdr_infinite_q  <= '1;
+      data_infinite_q <= '1;
+      init_seen_q     <= 1'b0;
     end else begin
       consumed_q <= consumed_d;
       if (fc_limit_valid_q) begin
@@ -681,9 +700,8 @@ module hnt_top
           limit_q.cpld <= fc_limit_q.cpld;
         end
         if (!init_seen_q) begin
-          infinite_q[0] <= (fc_limit_q.ph == '0) && (fc_limit_q.pd == '0);
-          infinite_q[1] <= (fc_limit_q.nph == '0) && (fc_limit_q.npd == '0);
-          infinite_q[2] <= (fc_limit_q.cplh == '0) && (fc_limit_q.cpld == '0);
+          hdr_infinite_q  <= {fc_limit_q.cplh == '0, fc_limit_q.nph == '0, fc_limit_q.ph == '0};
+          data_infinite_q <= {fc_limit_q.cpld == '0, fc_limit_q.npd == '0, fc_limit_q.pd == '0};
         end
       end
     end
