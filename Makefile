@@ -19,6 +19,8 @@ include tools/gatesim.mk
 -include dv/vectors/vectors.mk
 -include dv/regress/regress.mk
 
+TEST_LISTS += $(wildcard dv/tests/log.txt)
+
 .PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
 
 all: ci

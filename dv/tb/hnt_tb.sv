@@ -289,6 +289,7 @@ module hnt_tb;
 
   function automatic void rx_send(tb_tlp t);
     if (rx_null_pct != 0 && chance(rx_null_pct)) rx_q.push_back(rx_garbage());
+    lg_rx_hook(t);
     rx_q.push_back(rx_make(t, 0));
   endfunction
 
@@ -3046,6 +3047,9 @@ module hnt_tb;
       "reset_rst": test_reset("rst");
       "reset_flr": test_reset("flr");
       "reset_link": test_reset("link");
+      "log_tiny_cross", "log_selective_free", "log_random_mix", "log_random_mix_long",
+          "log_full_rate_edge":
+      run_log_test(test_name);
       default: begin
         bit handled;
         run_directed_test(test_name, handled);
@@ -3072,5 +3076,6 @@ module hnt_tb;
 `include "hnt_tb_directed.svh"
 `include "hnt_tb_review.svh"
 `include "hnt_tb_review2.svh"
+`include "hnt_tb_log.svh"
 
 endmodule
