@@ -1,9 +1,10 @@
-# Random regression of the churn test, included by the top Makefile. Outside CI.
+# Random regression of the churn test, or of REGRESS_TEST, included by the top Makefile. Outside CI.
 
 REGRESS_SEEDS ?= 100
 REGRESS_FIRST_SEED ?= 1
+REGRESS_TEST ?= random_churn
 
 .PHONY: regress
 regress:
 	SIM_RUN=$(SIM_RUN) SEEDS=$(REGRESS_SEEDS) FIRST_SEED=$(REGRESS_FIRST_SEED) \
-	  dv/regress/regress.sh $(BUILD)/regress
+	  TEST=$(REGRESS_TEST) dv/regress/regress.sh $(BUILD)/regress

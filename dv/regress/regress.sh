@@ -1,18 +1,21 @@
 #!/usr/bin/env bash
-# Usage: SIM_RUN=... SEEDS=N FIRST_SEED=S JOBS=J regress.sh OUTDIR
+# Usage: SIM_RUN=... SEEDS=N FIRST_SEED=S JOBS=J [TEST=name] regress.sh OUTDIR
 set -uo pipefail
 outdir=${1:-build/regress}
 seeds=${SEEDS:-100}
 first=${FIRST_SEED:-1}
 jobs=${JOBS:-$(nproc)}
 known=${KNOWN:-dv/regress/known_failures.txt}
+test=${TEST:-random_churn}
+prefix=churn
+[ "$test" = random_churn ] || prefix=$test
 mkdir -p "$outdir"
 rm -f "$outdir"/*.verdict
 
 run_seed() {
-  local seed=$1 name="churn_s$1"
+  local seed=$1 name="${PREFIX}_s$1"
   local log="$OUTDIR/$name.log" start=$SECONDS
-  timeout "${TEST_TIMEOUT:-900}" "$SIM_RUN" dv/hnt_tb.f hnt_tb hnt_top "$seed" +TEST=random_churn \
+  timeout "${TEST_TIMEOUT:-900}" "$SIM_RUN" dv/hnt_tb.f hnt_tb hnt_top "$seed" "+TEST=$TEST" \
     >"$log" 2>&1
   local rc=$? verdict=FAIL
   if [ "$rc" -eq 0 ] && [ "$(grep -v '^\s*$' "$log" | tail -n 1)" = "TEST PASSED" ]; then
@@ -21,7 +24,7 @@ run_seed() {
   echo "$verdict $((SECONDS - start))" >"$OUTDIR/$name.verdict"
 }
 export -f run_seed
-export OUTDIR=$outdir SIM_RUN
+export OUTDIR=$outdir SIM_RUN TEST=$test PREFIX=$prefix
 
 seq "$first" $((first + seeds - 1)) | xargs -P "$jobs" -I{} bash -c 'run_seed {}'
 
@@ -29,7 +32,7 @@ passed=0
 failed=0
 unknown=0
 for seed in $(seq "$first" $((first + seeds - 1))); do
-  name="churn_s$seed"
+  name="${prefix}_s$seed"
   read -r verdict secs <"$outdir/$name.verdict" 2>/dev/null || { verdict=FAIL; secs=0; }
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
