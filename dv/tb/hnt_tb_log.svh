@@ -195,6 +195,88 @@
         lg_gap_worst = cycle - lg_gap_since;
     end
 
+  // Reads the host never answers. Their tags are followed here rather than by the host model,
+  // because the block may use a tag again once its quarantine has passed. A tag retired by
+  // timeout may come back one timeout period after the Completion Timeout event, and one
+  // retired by FLR one period after the reset, and never within one period of the send,
+  // the window in which a late completion is still legal. The period is the shortest one
+  // measured in this run from send to event. A quarter of it is allowed for the granularity
+  // of the block's timers, which the specification leaves open.
+  int     lg_drop_tag[$];
+  longint lg_drop_sent[$];
+  longint lg_drop_retired[$];  // -1 while live
+  bit     lg_drop_by_timeout[$];
+  int unsigned lg_ignored_seen;
+  int unsigned lg_starts_seen;
+  longint lg_period = -1;  // shortest timeout measured
+  int unsigned lg_reuse_checked;
+  longint lg_reuse_margin = -1;  // smallest reuse distance past the earliest legal cycle
+
+  function automatic void lg_drops_retire(longint when);
+    foreach (lg_drop_tag[i]) if (lg_drop_retired[i] < 0) lg_drop_retired[i] = when;
+  endfunction
+
+  always @(posedge clk)
+    if (lg_on && rst_n) begin
+      while (host_ignored.size() > lg_ignored_seen) begin
+        tb_tlp t;
+        t = host_ignored[lg_ignored_seen];
+        lg_ignored_seen++;
+        host_tag_busy[t.tag] = 0;
+        lg_drop_tag.push_back(t.tag);
+        lg_drop_sent.push_back(cycle);
+        lg_drop_retired.push_back(-1);
+        lg_drop_by_timeout.push_back(0);
+      end
+      if (err_event[ErrCplTimeout])
+        foreach (lg_drop_tag[i])
+          if (lg_drop_retired[i] < 0) begin
+            longint t;
+            t = cycle - lg_drop_sent[i];
+            lg_drop_retired[i] = cycle;
+            lg_drop_by_timeout[i] = 1;
+            if (lg_period < 0 || t < lg_period) lg_period = t;
+            $display("cycle %0d: read tag %0d timed out %0d cycles after it was sent", cycle,
+                     lg_drop_tag[i], t);
+            break;
+          end
+      while (tx_starts.size() > lg_starts_seen) begin
+        tx_start_t st;
+        st = tx_starts[lg_starts_seen];
+        lg_starts_seen++;
+        if (!rv_is_read_dw0(st.hdr[0])) continue;
+        for (int i = 0; i < lg_drop_tag.size(); i++) begin
+          longint legal;
+          if (lg_drop_tag[i] != int'(st.hdr[1][23:16]) || st.cycle <= lg_drop_sent[i]) continue;
+          if (lg_drop_retired[i] < 0) begin
+            tb_fail($sformatf("read tag %0d sent again in cycle %0d while its read sent in cycle %0d is live",
+                              lg_drop_tag[i], st.cycle, lg_drop_sent[i]));
+          end else if (lg_period < 0) begin
+            $display("cycle %0d: reuse of tag %0d not checked, no timeout period measured yet",
+                     st.cycle, lg_drop_tag[i]);
+          end else begin
+            legal = lg_drop_retired[i] + lg_period;
+            if (lg_drop_sent[i] + lg_period > legal) legal = lg_drop_sent[i] + lg_period;
+            legal -= lg_period / 4;
+            $display("cycle %0d: tag %0d used again, sent %0d, retired %0d by %s, period %0d, earliest %0d",
+                     st.cycle, lg_drop_tag[i], lg_drop_sent[i], lg_drop_retired[i],
+                     lg_drop_by_timeout[i] ? "timeout" : "reset", lg_period, legal);
+            if (st.cycle < legal)
+              tb_fail($sformatf("read tag %0d sent again in cycle %0d, %0d cycles before its quarantine ends",
+                                lg_drop_tag[i], st.cycle, legal - st.cycle));
+            if (lg_reuse_margin < 0 || st.cycle - legal < lg_reuse_margin)
+              lg_reuse_margin = st.cycle - legal;
+            lg_reuse_checked++;
+          end
+          lg_drop_tag.delete(i);
+          lg_drop_sent.delete(i);
+          lg_drop_retired.delete(i);
+          lg_drop_by_timeout.delete(i);
+          break;
+        end
+      end
+    end
+
   // ====================================================================
   // HELPERS
 
@@ -339,6 +421,9 @@
              cycle - lg_start);
     $display("MEASURED %s: %0d completions received, %0d nullified copies, %0d beats with two completion starts, %0d payload bytes",
              what, lg_rx_cpl, lg_rx_cpl_null, lg_rx_two, 4 * lg_rx_cpl_dw);
+    if (lg_reuse_checked != 0 || lg_period >= 0)
+      $display("MEASURED %s: shortest completion timeout %0d cycles, %0d reuses of retired tags checked, smallest margin %0d cycles",
+               what, lg_period, lg_reuse_checked, lg_reuse_margin);
     $display("MEASURED %s: peak %0d of 512 log lines held, %0d samples of 4 cycles at 448 or more, %0.1f log fills delivered",
              what, lg_peak_lines, lg_near_full, real'(lg_beats) / 512.0);
   endfunction
@@ -748,7 +833,8 @@
     c.flr = 1;
     cfg_change(c, "flr", lat);
     repeat (2) @(posedge clk);
-    rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
+    rm.settle_errors((NumErrTypes'(1) << ErrPoisoned) | (NumErrTypes'(1) << ErrCplTimeout));
+    lg_drops_retire(cycle);
     drop_function_state();
     $display("cycle %0d: FLR cuts %0d reads", cycle, lg_taken - lg_cut - lg_delivered);
     lg_cut = lg_taken - lg_delivered;
@@ -764,9 +850,9 @@
     hnt_cfg_t c;
     int lat;
     longint stop_at;
-    string names[9] = '{"mps", "mrrs", "rcb_128", "host_rcb", "ext_tag_en", "flr", "cpl_fail",
-                        "hold_all", "paced"};
-    int unsigned count[9];
+    string names[10] = '{"mps", "mrrs", "rcb_128", "host_rcb", "ext_tag_en", "flr", "cpl_fail",
+                         "hold_all", "paced", "timeout"};
+    int unsigned count[10];
     lg_budget(run + 200_000);
     lg_reset_counts();
     lg_take_ready();
@@ -791,13 +877,20 @@
     c = rm.cfg_now;
     c.cpl_timeout_range = 4'ha;
     cfg_change(c, "cpl_timeout", lat);
+    // One read that is never answered from the start, so the timeout period is known early
+    begin
+      longint unsigned a;
+      a = lg_place(64, 0);
+      rv_drop_addr.push_back(a);
+      dma_read(a, 64, 0, 0, 0);
+    end
     lg_pattern_start();
     lg_traffic_start();
     stop_at = cycle + run;
     while (cycle < stop_at) begin
       int unsigned kind;
       repeat ($urandom_range(6000, 2000)) @(posedge clk);
-      kind = $urandom_range(8, 0);
+      kind = $urandom_range(9, 0);
       count[kind]++;
       $display("cycle %0d: event %s", cycle, names[kind]);
       c = rm.cfg_now;
@@ -821,6 +914,13 @@
         end
         "flr": lg_flr();
         "cpl_fail": if (err_settled(ErrPoisoned)) host_fail_mode = chance(50) ? 1 : 2;
+        // A read the host never answers fails by completion timeout
+        "timeout": begin
+          longint unsigned a;
+          a = lg_place(64, $urandom_range(60, 0));
+          rv_drop_addr.push_back(a);
+          dma_read(a, $urandom_range(64 - a[5:0], 1), $urandom_range(NumStreams - 1, 0), 0, 0);
+        end
         "paced": begin
           lg_paced(chance(50) ? 8 : $urandom_range(16, 2), $urandom_range(3000, 500));
           host_cpl_pause = 0;
