@@ -79,7 +79,7 @@ Further targets, outside CI:
 | Target | What it runs |
 | --- | --- |
 | `make coverage` | Line, branch and cover-point coverage of the whole suite under Verilator (`doc/coverage.rst`) |
-| `make regress` | 100 seeds of the random churn test (`REGRESS_SEEDS`, `JOBS`) |
+| `make regress` | 100 seeds of the random churn test (`REGRESS_SEEDS`, `JOBS`), or of the test named by `REGRESS_TEST`, such as the long completion log mix `log_random_mix_long` |
 | `make model` | The Murphi protocol models (`doc/protocol_models.rst`) |
 | `make synth` | Synthesis and timing of the whole design at the slow corner |
 | `make pnr` | Layout of each unit under the OpenROAD flow scripts, with equivalence checks (`doc/implementation.rst`) |
@@ -128,8 +128,9 @@ lose read data, this state of the block is not a release.
   gather in two banks and small completions that cross a 64-byte boundary
   arrive back to back, more than two lines a cycle arrive and lines are lost,
   so a read delivers wrong data or never completes. Tests `nr1_line_burst`
-  (its second phase) and `tag_cpl_bank_burst` fail, and an assertion reports
-  the overrun. A fix needs a bank choice that keeps free lines spread, or a
+  (its second phase), `tag_cpl_bank_burst` and `log_selective_free_s3`, `_s8`
+  and `_s9` fail, and an assertion reports the overrun. In the last three the
+  read path then stops for good, on every stream. A fix needs a bank choice that keeps free lines spread, or a
   larger buffer sized for a stated burst.
 - The completion log alone reaches 39.98 bytes per cycle for 4 KB reads
   completed in any order, against 40 (`tag_cpl_throughput_any_order`). The
