@@ -61,8 +61,8 @@
   int unsigned lg_beats;
   int unsigned lg_err_beats;
   int unsigned lg_rx_cpl;  // completion TLPs started on the receive port
-  int unsigned lg_rx_cpl_null;
-  longint      lg_rx_cpl_dw;  // their Length fields, not nullified
+  int unsigned lg_rx_cpl_null;  // of them nullified copies
+  longint      lg_rx_cpl_dw;  // Length fields of the others
   int unsigned lg_rx_two;  // receive beats with two completion starts
   longint      lg_start;
 
@@ -419,7 +419,7 @@
     $display("MEASURED %s: %0d reads taken, %0d delivered (%0d failed, %0d cut by resets), %0d bytes in %0d beats (%0d with err), %0d cycles",
              what, lg_taken, lg_delivered, lg_failed, lg_cut, lg_bytes, lg_beats, lg_err_beats,
              cycle - lg_start);
-    $display("MEASURED %s: %0d completions received, %0d nullified copies, %0d beats with two completion starts, %0d payload bytes",
+    $display("MEASURED %s: %0d completion starts received, of them %0d nullified copies, %0d beats with two completion starts, %0d payload bytes in the others",
              what, lg_rx_cpl, lg_rx_cpl_null, lg_rx_two, 4 * lg_rx_cpl_dw);
     if (lg_reuse_checked != 0 || lg_period >= 0)
       $display("MEASURED %s: shortest completion timeout %0d cycles, %0d reuses of retired tags checked, smallest margin %0d cycles",
