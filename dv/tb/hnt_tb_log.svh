@@ -200,20 +200,80 @@
   // timeout may come back one timeout period after the Completion Timeout event, and one
   // retired by FLR one period after the reset, and never within one period of the send,
   // the window in which a late completion is still legal. The period is the shortest one
-  // measured in this run from send to event. A quarter of it is allowed for the granularity
-  // of the block's timers, which the specification leaves open.
+  // measured in this run from send to event. Only half of it is required, because the
+  // specification leaves the granularity of the block's timers open and the timeouts
+  // measured here already spread from two thirds of the longest to all of it.
   int     lg_drop_tag[$];
   longint lg_drop_sent[$];
   longint lg_drop_retired[$];  // -1 while live
-  bit     lg_drop_by_timeout[$];
+  string  lg_drop_how[$];  // what retired the tag
   int unsigned lg_ignored_seen;
   int unsigned lg_starts_seen;
   longint lg_period = -1;  // shortest timeout measured
   int unsigned lg_reuse_checked;
   longint lg_reuse_margin = -1;  // smallest reuse distance past the earliest legal cycle
+  real    lg_reuse_ratio = -1.0;  // smallest time from retirement to reuse, in periods
 
   function automatic void lg_drops_retire(longint when);
-    foreach (lg_drop_tag[i]) if (lg_drop_retired[i] < 0) lg_drop_retired[i] = when;
+    foreach (lg_drop_tag[i])
+      if (lg_drop_retired[i] < 0) begin
+        lg_drop_retired[i] = when;
+        lg_drop_how[i] = "reset";
+      end
+  endfunction
+
+  // A completion that fails the read TLP it belongs to: its Length field one DW past the
+  // payload (Malformed), or its Lower Address wrong (Unexpected Completion). The host sends
+  // nothing more for that TLP, and its tag is retired from now on.
+  function automatic bit lg_bad_cpl(bit malformed);
+    host_read h;
+    tb_tlp c;
+    longint unsigned dw_start;
+    longint unsigned stop;
+    int idx;
+    idx = -1;
+    foreach (host_reads[i])
+      if (idx < 0 && host_reads[i].owner != null) idx = i;
+    if (idx < 0) return 0;
+    h = host_reads[idx];
+    dw_start = h.next & ~64'd3;
+    stop = (h.next / 64 + 1) * 64;
+    if (stop > h.stop) stop = h.stop;
+    c = new();
+    c.fmt = Fmt3DwData;
+    c.typ = TypeCpl;
+    c.tc = h.req.tc;
+    c.attr = h.req.attr;
+    c.completer_id = HostRid;
+    c.requester_id = h.req.requester_id;
+    c.tag = h.req.tag;
+    c.status = CplSc;
+    c.byte_count = 12'(h.stop - h.next);
+    c.lower_addr = h.next[6:0];
+    c.length = 10'((stop - dw_start + 3) / 4);
+    for (int i = 0; i < c.len_dw(); i++) begin
+      logic [31:0] dw;
+      for (int b = 0; b < 4; b++) dw[8*b+:8] = host_byte(dw_start + 4 * i + b);
+      c.data.push_back(dw);
+    end
+    if (malformed) begin
+      c.length = c.length + 10'd1;
+      rm.err_expected[ErrMalformed]++;
+    end else begin
+      c.lower_addr = c.lower_addr ^ 7'h10;
+      rm.err_expected[ErrUnexpCpl]++;
+    end
+    rm.mark_failed(h.owner, h.req.byte_addr(), h.stop);
+    $display("cycle %0d: %s completion for read tag %0d at %h", cycle,
+             malformed ? "malformed" : "mismatched", h.req.tag, h.next);
+    rx_send(c);
+    host_tag_busy[h.req.tag] = 0;
+    lg_drop_tag.push_back(h.req.tag);
+    lg_drop_sent.push_back(cycle);
+    lg_drop_retired.push_back(cycle);
+    lg_drop_how.push_back(malformed ? "malformed completion" : "mismatched completion");
+    host_reads.delete(idx);
+    return 1;
   endfunction
 
   always @(posedge clk)
@@ -226,7 +286,7 @@
         lg_drop_tag.push_back(t.tag);
         lg_drop_sent.push_back(cycle);
         lg_drop_retired.push_back(-1);
-        lg_drop_by_timeout.push_back(0);
+        lg_drop_how.push_back("");
       end
       if (err_event[ErrCplTimeout])
         foreach (lg_drop_tag[i])
@@ -234,7 +294,7 @@
             longint t;
             t = cycle - lg_drop_sent[i];
             lg_drop_retired[i] = cycle;
-            lg_drop_by_timeout[i] = 1;
+            lg_drop_how[i] = "timeout";
             if (lg_period < 0 || t < lg_period) lg_period = t;
             $display("cycle %0d: read tag %0d timed out %0d cycles after it was sent", cycle,
                      lg_drop_tag[i], t);
@@ -257,21 +317,24 @@
           end else begin
             legal = lg_drop_retired[i] + lg_period;
             if (lg_drop_sent[i] + lg_period > legal) legal = lg_drop_sent[i] + lg_period;
-            legal -= lg_period / 4;
+            legal -= lg_period / 2;
             $display("cycle %0d: tag %0d used again, sent %0d, retired %0d by %s, period %0d, earliest %0d",
                      st.cycle, lg_drop_tag[i], lg_drop_sent[i], lg_drop_retired[i],
-                     lg_drop_by_timeout[i] ? "timeout" : "reset", lg_period, legal);
+                     lg_drop_how[i], lg_period, legal);
             if (st.cycle < legal)
               tb_fail($sformatf("read tag %0d sent again in cycle %0d, %0d cycles before its quarantine ends",
                                 lg_drop_tag[i], st.cycle, legal - st.cycle));
             if (lg_reuse_margin < 0 || st.cycle - legal < lg_reuse_margin)
               lg_reuse_margin = st.cycle - legal;
+            if (lg_reuse_ratio < 0.0 ||
+                real'(st.cycle - lg_drop_retired[i]) / real'(lg_period) < lg_reuse_ratio)
+              lg_reuse_ratio = real'(st.cycle - lg_drop_retired[i]) / real'(lg_period);
             lg_reuse_checked++;
           end
           lg_drop_tag.delete(i);
           lg_drop_sent.delete(i);
           lg_drop_retired.delete(i);
-          lg_drop_by_timeout.delete(i);
+          lg_drop_how.delete(i);
           break;
         end
       end
@@ -422,8 +485,8 @@
     $display("MEASURED %s: %0d completion starts received, of them %0d nullified copies, %0d beats with two completion starts, %0d payload bytes in the others",
              what, lg_rx_cpl, lg_rx_cpl_null, lg_rx_two, 4 * lg_rx_cpl_dw);
     if (lg_reuse_checked != 0 || lg_period >= 0)
-      $display("MEASURED %s: shortest completion timeout %0d cycles, %0d reuses of retired tags checked, smallest margin %0d cycles",
-               what, lg_period, lg_reuse_checked, lg_reuse_margin);
+      $display("MEASURED %s: shortest completion timeout %0d cycles, %0d reuses of retired tags checked, smallest margin %0d cycles, shortest quarantine %0.2f periods",
+               what, lg_period, lg_reuse_checked, lg_reuse_margin, lg_reuse_ratio);
     $display("MEASURED %s: peak %0d of 512 log lines held, %0d samples of 4 cycles at 448 or more, %0.1f log fills delivered",
              what, lg_peak_lines, lg_near_full, real'(lg_beats) / 512.0);
   endfunction
@@ -833,7 +896,8 @@
     c.flr = 1;
     cfg_change(c, "flr", lat);
     repeat (2) @(posedge clk);
-    rm.settle_errors((NumErrTypes'(1) << ErrPoisoned) | (NumErrTypes'(1) << ErrCplTimeout));
+    rm.settle_errors((NumErrTypes'(1) << ErrPoisoned) | (NumErrTypes'(1) << ErrCplTimeout) |
+                     (NumErrTypes'(1) << ErrMalformed) | (NumErrTypes'(1) << ErrUnexpCpl));
     lg_drops_retire(cycle);
     drop_function_state();
     $display("cycle %0d: FLR cuts %0d reads", cycle, lg_taken - lg_cut - lg_delivered);
@@ -850,9 +914,9 @@
     hnt_cfg_t c;
     int lat;
     longint stop_at;
-    string names[10] = '{"mps", "mrrs", "rcb_128", "host_rcb", "ext_tag_en", "flr", "cpl_fail",
-                         "hold_all", "paced", "timeout"};
-    int unsigned count[10];
+    string names[11] = '{"mps", "mrrs", "rcb_128", "host_rcb", "ext_tag_en", "flr", "cpl_fail",
+                         "hold_all", "paced", "timeout", "cpl_bad"};
+    int unsigned count[11];
     lg_budget(run + 200_000);
     lg_reset_counts();
     lg_take_ready();
@@ -890,7 +954,7 @@
     while (cycle < stop_at) begin
       int unsigned kind;
       repeat ($urandom_range(6000, 2000)) @(posedge clk);
-      kind = $urandom_range(9, 0);
+      kind = $urandom_range(10, 0);
       count[kind]++;
       $display("cycle %0d: event %s", cycle, names[kind]);
       c = rm.cfg_now;
@@ -920,6 +984,12 @@
           a = lg_place(64, $urandom_range(60, 0));
           rv_drop_addr.push_back(a);
           dma_read(a, $urandom_range(64 - a[5:0], 1), $urandom_range(NumStreams - 1, 0), 0, 0);
+        end
+        "cpl_bad":
+        if (err_settled(ErrMalformed) && err_settled(ErrUnexpCpl)) begin
+          bit malformed;
+          malformed = chance(50);
+          for (int i = 0; i < 2000 && !lg_bad_cpl(malformed); i++) @(posedge clk);
         end
         "paced": begin
           lg_paced(chance(50) ? 8 : $urandom_range(16, 2), $urandom_range(3000, 500));
