@@ -177,6 +177,7 @@ module hnt_tb;
   bit           cpl_split_max = 1;  // largest completions the rules allow
   bit           cpl_fixed = 0;  // every completion ends at the first split point
   int unsigned  credit_late_max = 0;
+  bit           tx_credit_hold = 0;  // link partner returns no credit on its own
   int unsigned  fc_ack_delay_max = 2;
   bit           tx_finite_cpl = 0;
 
@@ -534,7 +535,8 @@ module hnt_tb;
         continue;
       end
       if (!fc_link_up) tx_stale = 1;
-      if (tx_held && (!tx_valid || tx_data !== tx_held_data ||
+      // After link down a held beat may drop its starts, which the transmit tests check
+      if (tx_held && fc_link_up && (!tx_valid || tx_data !== tx_held_data ||
                       {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]} !== tx_held_ctl))
         tb_fail($sformatf("transmit beat changed during tx_wait in cycle %0d: valid %0b sop %b eop %b, held sop/eop %b, link up %0b",
                           cycle, tx_valid, tx_sop, tx_eop, tx_held_ctl[5:2], fc_link_up));
@@ -630,9 +632,9 @@ module hnt_tb;
         bogus_kind = -1;
         continue;
       end
-      if (!dll_up || !fc_link_up) continue;
+      if (!dll_up || !fc_link_up || tx_credit_hold) continue;
       if (credit_late_max != 0) repeat ($urandom_range(credit_late_max, 0)) @(posedge clk);
-      if (!dll_up || !fc_link_up) continue;
+      if (!dll_up || !fc_link_up || tx_credit_hold) continue;
       if (tx_free.ph + tx_free.pd + tx_free.nph + tx_free.npd + tx_free.cplh + tx_free.cpld != 0) begin
         hnt_fc_cnt_t give;
         give.ph = (tx_init.ph == 0) ? 0 : (credit_late_max == 0 ? tx_free.ph : $urandom_range(tx_free.ph, 0));
