@@ -6,7 +6,7 @@ BUILD ?= build
 TOP := hnt_top
 RTL_F := rtl/hnt_top.f
 RTL_MACRO_F := rtl/hnt_top_macros.f
-TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt dv/tests/review.txt dv/tests/review2.txt)
+TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt dv/tests/review.txt dv/tests/review2.txt dv/tests/tx.txt)
 
 include tools/tools.mk
 include tools/synth.mk

@@ -3053,6 +3053,7 @@ module hnt_tb;
         run_directed_test(test_name, handled);
         if (!handled) run_review_test(test_name, handled);
         if (!handled) run_review2_test(test_name, handled);
+        if (!handled) run_tx_test(test_name, handled);
         if (!handled) tb_fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -3074,5 +3075,6 @@ module hnt_tb;
 `include "hnt_tb_directed.svh"
 `include "hnt_tb_review.svh"
 `include "hnt_tb_review2.svh"
+`include "hnt_tb_tx.svh"
 
 endmodule
