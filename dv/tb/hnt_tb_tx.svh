@@ -892,10 +892,10 @@
     for (int k = 0; k < 60 * txt_scale; k++) begin
       c = rm.cfg_now;
       case ($urandom_range(2, 0))
-        0: c.mps = size_e'($urandom_range(5, 0));
+        0: c.mps = size_e'($urandom_range(7, 0));
         1: c.mrrs = size_e'($urandom_range(5, 0));
         default: begin
-          c.mps = size_e'($urandom_range(5, 0));
+          c.mps = size_e'($urandom_range(7, 0));
           c.mrrs = size_e'($urandom_range(5, 0));
         end
       endcase
@@ -1064,10 +1064,18 @@
       txf_msg_behind_writes(m, mark, sent_before);
       msg_ok = !sent_before;
     end
-    // Large BAR reads answered by the target while completion credits are withheld, so
-    // their completions are still being formed when the FLR comes
+    // Multi-completion BAR reads with every credit withheld, so the Cpl queue is full and
+    // a completion waits half formed when the FLR comes
+    if (point == 3) begin
+      txr_set(1);
+      for (int k = 0; k < 6; k++) txt_bar_read(2048);
+      repeat ($urandom_range(400, 150)) @(posedge clk);
+    end
+
+    // Small BAR reads answered by the target while completion credits are withheld, so
+    // their completions are still queued when the FLR comes
     held_cpl = 0;
-    if (!link && point != 2 && tx_init.cplh != 0 && chance(70)) begin
+    if (!link && point < 2 && tx_init.cplh != 0 && chance(70)) begin
       longint start;
       held_cpl = 1;
       txr_set(1);
@@ -1082,7 +1090,8 @@
     if (point == 1) txf_hold_beat(got);
     $display("cycle %0d: %s %s%s, transmit TLP %s", cycle, what,
              point == 1 ? (got ? "with a beat held" : "(no beat to hold)") :
-             (point == 2 ? "with a message behind stalled writes" : "at a random point"),
+             (point == 2 ? "with a message behind stalled writes" :
+              (point == 3 ? "with completions stalled on credit" : "at a random point")),
              held_cpl ? ", completion credits withheld" : "", tx_cur == null ? "idle" : "open");
     rm.loose = 1;
     fn_in_reset = 1;
@@ -1128,12 +1137,24 @@
     end
     txr_mask = 6'b111111;
     txr_set(0);
+
+    // A short link up with no InitFC, then down again
+    if (link && chance(40)) begin
+      int unsigned up_cycles;
+      up_cycles = $urandom_range(6, 1);
+      $display("cycle %0d: link up for %0d cycles without InitFC", cycle, up_cycles);
+      fc_link_up <= 1;
+      repeat (up_cycles) @(posedge clk);
+      fc_link_up <= 0;
+      repeat ($urandom_range(10, 2)) @(posedge clk);
+      drop_function_state();
+    end
     first_cycle_offer();
     if (link) begin
       rm.loose = 0;
       fn_in_reset = 0;
       end_edge = cycle + 1;
-      link_up(txf_partner());
+      txt_link_up(txf_partner(), chance(50) ? 1 : $urandom_range(100, 2));
     end else begin
       c = rm.cfg_now;
       c.flr = 0;
@@ -1165,6 +1186,7 @@
   endtask
 
   task automatic test_tx_link_down_flr();
+    hnt_fc_cnt_t partner;
     int unsigned rounds;
     mem_check_en = 0;
     tgt_lat_max = 20;
@@ -1173,13 +1195,17 @@
     credit_late_max = 30;
     rx_idle_pct = 5;
     tx_finite_cpl = 1;
-    txt_relink(txf_partner(), 3);
+    partner = partner_credits(0);
+    partner.cplh = 8'd4;
+    partner.cpld = 12'd32;
+    txt_relink(partner, 3);
     txw_start(40, 12);
     txf_start();
     rounds = 10 * txt_scale;
     for (int r = 0; r < rounds; r++) begin
       repeat ($urandom_range(1500, 200)) @(posedge clk);
-      txf_event(r % 2 == 1, $urandom_range(2, 0));
+      // The first round is an FLR with completions stalled on credit
+      txf_event(r % 2 == 1, r == 0 ? 3 : $urandom_range(3, 0));
     end
     repeat (500) @(posedge clk);
     traffic_on = 0;
