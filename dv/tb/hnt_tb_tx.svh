@@ -272,6 +272,8 @@
       for (int b = 0; b < 4; b++)
         if (txm_pair_count[a][b] != 0)
           s = {s, $sformatf(" %s+%s %0d", txc_name(a), txc_name(b), txm_pair_count[a][b])};
+    $display("SUMMARY tx monitor: %0d completions checked against the writes done before their response",
+             txo_checked);
     $display("SUMMARY tx monitor: %0d beats with two starts (%0d held by tx_wait):%s", txm_pairs,
              txm_held_pairs, s);
   endfunction
@@ -530,6 +532,7 @@
   task automatic txt_relink(hnt_fc_cnt_t partner, int unsigned init_delay);
     link_down();
     drop_function_state();
+    txo_clear();
     repeat (20) @(posedge clk);
     txt_link_up(partner, init_delay);
     repeat (5) @(posedge clk);
@@ -942,11 +945,70 @@
     return -1;
   endfunction
 
+  // Completion order against posted writes: a write whose done response came by the first
+  // response beat of a host request has all its TLPs queued before that request's completions
+  bit          txo_on;
+  bit          txf_rsp_mid;  // response beats of the head request already taken
+  int          txo_mark[int];  // host tag to the write done count at its first response beat
+  tb_tlp       txo_inst[int];
+  tb_tlp       txo_seen[int];  // requests whose first completion was checked
+  int          txo_pending_tag[$];
+  tb_tlp       txo_pending_tlp[$];
+  int          txo_cpl_tag[$];  // completion starts of this edge, checked at the negedge
+  bit          txo_cpl_ro[$];
+  int unsigned txo_checked;
+
+  always @(negedge clk) begin
+    while (txo_pending_tag.size() != 0) begin
+      int t;
+      t = txo_pending_tag.pop_front();
+      txo_mark[t] = rm.wr_done_ok;
+      txo_inst[t] = txo_pending_tlp.pop_front();
+    end
+    while (txo_cpl_tag.size() != 0) begin
+      int t;
+      bit ro;
+      t = txo_cpl_tag.pop_front();
+      ro = txo_cpl_ro.pop_front();
+      if (!txo_on || rm.loose || fn_in_reset || rm.abort_ok || ro) continue;
+      if (!txo_mark.exists(t) || host_reqs[t] == null || txo_inst[t] != host_reqs[t].tlp) continue;
+      if (txo_seen.exists(t) && txo_seen[t] == txo_inst[t]) continue;
+      txo_seen[t] = txo_inst[t];
+      txo_checked++;
+      if (rm.wr_complete < txo_mark[t])
+        tb_fail($sformatf("completion tag %0h passed a write: %0d writes complete on the link, %0d done before its first response beat",
+                          t, rm.wr_complete, txo_mark[t]));
+    end
+  end
+
+  always @(posedge clk)
+    if (rst_n && tx_valid && !tx_wait)
+      for (int lane = 0; lane < Lanes; lane++)
+        if (tx_sop[lane] && txc_of(tx_data[32*8*lane+:32]) == TxcCpl) begin
+          txo_cpl_tag.push_back(int'(tx_data[32*(8*lane+2)+16+:8]));
+          txo_cpl_ro.push_back(tx_data[32*8*lane+21]);
+        end
+
+  function automatic void txo_clear();
+    txo_mark.delete();
+    txo_inst.delete();
+    txo_pending_tag.delete();
+    txo_pending_tlp.delete();
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       txf_np_tag.delete();
       txf_np_tlp.delete();
+      txf_rsp_mid = 0;
     end else begin
+      if (tgt_rsp_valid && tgt_rsp_ready && txf_np_tag.size() != 0) begin
+        if (!txf_rsp_mid && txf_np_tag[0] >= 0) begin
+          txo_pending_tag.push_back(txf_np_tag[0]);
+          txo_pending_tlp.push_back(txf_np_tlp[0]);
+        end
+        txf_rsp_mid = !tgt_rsp.last;
+      end
       if (tgt_rsp_valid && tgt_rsp_ready && tgt_rsp.last && txf_np_tag.size() != 0) begin
         int t;
         tb_tlp h;
@@ -1103,6 +1165,7 @@
       repeat (2) @(posedge clk);
       rm.settle_errors(NumErrTypes'(1) << ErrPoisoned);
       drop_function_state();
+      txo_clear();
       while (churn_running) @(posedge clk);
       check_fn_reset_state("link down", $urandom_range(80, 20));
     end else begin
@@ -1132,6 +1195,7 @@
                        (NumErrTypes'(1) << ErrCplAbort));
       churn_host_cut();
       drop_function_state();
+      txo_clear();
       while (churn_running) @(posedge clk);
       check_fn_reset_state("FLR", $urandom_range(200, 30));
     end
@@ -1223,6 +1287,7 @@
   task automatic run_tx_test(string name, output bit handled);
     handled = 1'b1;
     if (!$value$plusargs("TX_SCALE=%d", txt_scale) || txt_scale == 0) txt_scale = 1;
+    txo_on = 1;
     case (name)
       "tx_credit_edges": test_tx_credit_edges();
       "tx_two_starts": test_tx_two_starts();
