@@ -177,6 +177,7 @@ module hnt_tb;
   bit           cpl_split_max = 1;  // largest completions the rules allow
   bit           cpl_fixed = 0;  // every completion ends at the first split point
   int unsigned  credit_late_max = 0;
+  bit           tx_credit_hold = 0;  // link partner returns no credit on its own
   int unsigned  fc_ack_delay_max = 2;
   bit           tx_finite_cpl = 0;
 
@@ -289,6 +290,7 @@ module hnt_tb;
 
   function automatic void rx_send(tb_tlp t);
     if (rx_null_pct != 0 && chance(rx_null_pct)) rx_q.push_back(rx_garbage());
+    lg_rx_hook(t);
     rx_q.push_back(rx_make(t, 0));
   endfunction
 
@@ -534,7 +536,8 @@ module hnt_tb;
         continue;
       end
       if (!fc_link_up) tx_stale = 1;
-      if (tx_held && (!tx_valid || tx_data !== tx_held_data ||
+      // After link down a held beat may drop its starts, which the transmit tests check
+      if (tx_held && fc_link_up && (!tx_valid || tx_data !== tx_held_data ||
                       {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]} !== tx_held_ctl))
         tb_fail($sformatf("transmit beat changed during tx_wait in cycle %0d: valid %0b sop %b eop %b, held sop/eop %b, link up %0b",
                           cycle, tx_valid, tx_sop, tx_eop, tx_held_ctl[5:2], fc_link_up));
@@ -630,9 +633,9 @@ module hnt_tb;
         bogus_kind = -1;
         continue;
       end
-      if (!dll_up || !fc_link_up) continue;
+      if (!dll_up || !fc_link_up || tx_credit_hold) continue;
       if (credit_late_max != 0) repeat ($urandom_range(credit_late_max, 0)) @(posedge clk);
-      if (!dll_up || !fc_link_up) continue;
+      if (!dll_up || !fc_link_up || tx_credit_hold) continue;
       if (tx_free.ph + tx_free.pd + tx_free.nph + tx_free.npd + tx_free.cplh + tx_free.cpld != 0) begin
         hnt_fc_cnt_t give;
         give.ph = (tx_init.ph == 0) ? 0 : (credit_late_max == 0 ? tx_free.ph : $urandom_range(tx_free.ph, 0));
@@ -3046,11 +3049,15 @@ module hnt_tb;
       "reset_rst": test_reset("rst");
       "reset_flr": test_reset("flr");
       "reset_link": test_reset("link");
+      "log_tiny_cross", "log_selective_free", "log_random_mix", "log_random_mix_long",
+          "log_full_rate_edge":
+      run_log_test(test_name);
       default: begin
         bit handled;
         run_directed_test(test_name, handled);
         if (!handled) run_review_test(test_name, handled);
         if (!handled) run_review2_test(test_name, handled);
+        if (!handled) run_tx_test(test_name, handled);
         if (!handled) tb_fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -3072,5 +3079,7 @@ module hnt_tb;
 `include "hnt_tb_directed.svh"
 `include "hnt_tb_review.svh"
 `include "hnt_tb_review2.svh"
+`include "hnt_tb_log.svh"
+`include "hnt_tb_tx.svh"
 
 endmodule
