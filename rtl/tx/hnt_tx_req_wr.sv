@@ -1,4 +1,4 @@
-// DMA write engine: MPS split, header formation and beat sequencing.
+// DMA write engine: data intake, beat sequencing, TLP tracking and message order.
 module hnt_tx_req_wr
   import hnt_pkg::*;
   import hnt_tx_req_pkg::*;
