@@ -276,6 +276,12 @@ while stalled, a write gets exactly ``ceil(len/64)`` data beats with
 A new configuration comes only with the rise of ``cfg_pend_i``. ``mps`` and
 ``mrrs`` take any encoding.
 
+These application rules, the reset in the first cycle and the instance of
+``hnt_tx_req`` sit in ``hnt_tx_req_env_fv``, which both request unit
+harnesses instantiate. The order harness (``hnt_tx_req_order_fv``) sets two
+pending writes, writes of at most 128 bytes and no function reset, and reads
+the address and length of the head write from it.
+
 Restrictions. Requests are at most 1,024 bytes, at most four writes await
 their data, and payload bits are tied to zero. No checked property reads
 payload bits, and the header is formed from the request alone.
@@ -477,6 +483,56 @@ credit state cleared. That run was on the arbiter before two starts per
 beat. On the current arbiter, whose output stage drops every start of a beat
 held at link down (specification, DLL transmit), stage 3 passes at
 ``f719bfd``. We did not trace which change closed it.
+
+Write engine split
+------------------
+
+``hnt_tx_req_wr`` was split at the handover of the TLP plan. The request
+queue, the split at MPS and 4 KB with the bus master enable kill, and stages
+A and B moved to ``hnt_tx_req_split``. The beat sequencer, the realigner, the
+tracker, the done port and the message order stayed. The split must not
+change the unit's behaviour, and we checked that three ways.
+
+* Equivalence checking against a netlist. The old module (commit
+  ``30f8855``) was synthesized alone with every register in its own
+  polarity, and the new RTL was compared with that netlist. None of four runs
+  passed: three ended without an answer after up to 19 minutes, and one, which
+  lets the unreset storage of the output queue take any value after reset,
+  reported a difference at a bit of that storage that the netlist holds
+  constant. The commands, settings and results are in
+  ``tools/logs/tx_req_split_equiv.txt``. An undecided check is not a pass, so we fell back on the open
+  tools.
+* Equivalence of the old and the new RTL with eqy, by
+  ``formal/hnt_tx_req_split.eqy``. Both sides are read with slang and
+  flattened, registers with a reset start from their reset values, taken by
+  simulating the reset, and nets are matched by name, with the moved ones
+  below ``u_split`` and the fields of the stage B struct named again on the
+  new side. It passed: all 5,738 partitions
+  were proved by SAT, none needed PDR, and every output port was among the
+  matched nets. It took 33 minutes of wall time and 15 of processor time with
+  two jobs, on a machine whose load stood near 50.
+* Simulation. The 21 unit tests of ``hnt_tx_req`` and the two of
+  ``hnt_msg_err`` were run on the old RTL and testbenches and on the new ones.
+  Every log agrees line for line, with the same TLP counts, figures and
+  message timings.
+
+The eqy proof is run from the repository root::
+
+    mkdir -p build/split_equiv/gold
+    for f in rtl/hnt_pkg.sv rtl/common/hnt_fifo.sv rtl/tx/hnt_tx_req_pkg.sv \
+        rtl/tx/hnt_tx_req_align.sv rtl/tx/hnt_tx_req_wr.sv; do
+      git show 30f8855:$f > build/split_equiv/gold/$(basename $f)
+    done
+    eqy -j 2 -f formal/hnt_tx_req_split.eqy -d build/split_equiv/eqy
+
+The request unit proofs (``formal/hnt_tx_req.sby``, all four tasks) were run
+before the split and again after it and after the harnesses came to share
+``hnt_tx_req_env_fv``. Both runs passed ``bmc`` and ``order_bmc`` to depth 17
+and reached the same covers at the same steps (``read_sent`` 8,
+``long_write`` 11, ``msg_ahead_of_whole_write`` 9, ``msg_waited_for_write``
+13). Their processor times were alike (252 s and 273 s for ``bmc``, 132 s and
+121 s for ``order_bmc``). The wall times of the second run were about twice as
+long, on a machine whose load had risen from about 24 to about 47.
 
 Simulation
 ----------
