@@ -823,6 +823,20 @@
       if (chance(30)) @(posedge clk);
     end
     drain(100_000);
+
+    // Short writes backed up behind replay waits while 1-DW BAR reads are answered, so
+    // completions are formed behind queued writes
+    txw_stop();
+    txw_start(60, 60);
+    for (int r = 0; r < 200 * txt_scale; r++) begin
+      dma_write(txt_wr_addr(16, chance(50), 0), $urandom_range(16, 1), 0, 0);
+      if (chance(40) && host_req_busy < 8) txt_bar_read(4);
+      if (chance(10)) dma_read(RdRegionLow + 64'h38_0000 + 64 * r, $urandom_range(64, 1), r % 4, 0, 0);
+      if (chance(10)) txt_msg();
+      if (chance(50)) @(posedge clk);
+      wait_dma_room(8);
+    end
+    drain(100_000);
     txw_stop();
     if (txm_pairs == 0) tb_fail("no beat carried two starts");
     if (txm_held_pairs == 0) tb_fail("no beat with two starts was held by tx_wait");
@@ -835,6 +849,7 @@
 
   bit          txu_on;
   int unsigned txu_changes;
+  int unsigned txu_host_writes;  // changes brought by a host configuration write
   int          txu_worst;
   int unsigned txu_wr_size[int unsigned];  // write TLP payload bytes by MPS seen at the start
 
@@ -859,6 +874,23 @@
     txu_changes++;
     if (lat > txu_worst) txu_worst = lat;
     if (lat > 512) tb_fail($sformatf("%s change acknowledged after %0d cycles under load", what, lat));
+  endtask
+
+  // The host writes Device Control; the configuration space requests the change once the
+  // write has reached it through the target port
+  localparam bit [9:0] TxuDevCtlReg = 10'h1e;
+
+  task automatic txu_host_write(hnt_cfg_t c);
+    logic [31:0] v;
+    longint start;
+    v = {$urandom} & 32'hffff_0000;
+    v[14:12] = c.mrrs;
+    v[7:5] = c.mps;
+    if (host_cfg(1, TxuDevCtlReg, v) < 0) return;
+    start = cycle;
+    while (tgt_cfg[TxuDevCtlReg] !== v && cycle - start < 20_000) @(posedge clk);
+    if (tgt_cfg[TxuDevCtlReg] !== v) tb_fail("host configuration write never reached the target");
+    txu_host_writes++;
   endtask
 
   task automatic test_tx_reconfig_under_load();
@@ -902,14 +934,15 @@
           c.mrrs = size_e'($urandom_range(5, 0));
         end
       endcase
+      if (chance(50)) txu_host_write(c);
       txu_change(c, "mps/mrrs");
       repeat ($urandom_range(400, 20)) @(posedge clk);
     end
     txu_on = 0;
     drain(200_000);
     $display("FIGURE tx_reconfig_worst_ack %0d cycles", txu_worst);
-    $display("SUMMARY tx reconfiguration: %0d changes, worst acknowledge %0d cycles", txu_changes,
-             txu_worst);
+    $display("SUMMARY tx reconfiguration: %0d changes (%0d after a host configuration write), worst acknowledge %0d cycles",
+             txu_changes, txu_host_writes, txu_worst);
     rm.n_misc++;
     min_checks = 400;
   endtask
