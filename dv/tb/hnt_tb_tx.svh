@@ -1162,9 +1162,15 @@
     // Multi-completion BAR reads with every credit withheld, so the Cpl queue is full and
     // a completion waits half formed when the FLR comes
     if (point == 3) begin
+      longint start;
       txr_set(1);
       for (int k = 0; k < 6; k++) txt_bar_read(2048);
       repeat ($urandom_range(400, 150)) @(posedge clk);
+
+      // The reset begins a few cycles after a response beat is taken
+      start = cycle;
+      do @(posedge clk); while (!(tgt_rsp_valid && tgt_rsp_ready) && cycle - start < 2000);
+      repeat ($urandom_range(3, 0)) @(posedge clk);
     end
 
     // Small BAR reads answered by the target while completion credits are withheld, so
@@ -1219,8 +1225,9 @@
 
       // Requests answered whole before the reset began must still be completed
       foreach (txf_answered[t])
+        // A request cancelled by an earlier reset is answered after it and never completed
         if (txf_answered[t] <= flr_edge && host_reqs[t] != null && host_reqs[t].busy &&
-            host_reqs[t].tlp == txf_answered_tlp[t])
+            !host_reqs[t].stale && host_reqs[t].tlp == txf_answered_tlp[t])
           owed.push_back(t);
       $display("cycle %0d: %0d host requests answered before the FLR began and not yet completed",
                cycle, owed.size());
@@ -1299,10 +1306,14 @@
     txw_start(40, 12);
     txf_start();
     rounds = 10 * txt_scale;
+    // FLRs with completions stalled on credit come first
+    for (int r = 0; r < 4; r++) begin
+      repeat ($urandom_range(600, 200)) @(posedge clk);
+      txf_event(0, 3);
+    end
     for (int r = 0; r < rounds; r++) begin
       repeat ($urandom_range(1500, 200)) @(posedge clk);
-      // The first round is an FLR with completions stalled on credit
-      txf_event(r % 2 == 1, r == 0 ? 3 : $urandom_range(3, 0));
+      txf_event(r % 2 == 1, $urandom_range(3, 0));
     end
     repeat (500) @(posedge clk);
     traffic_on = 0;
@@ -1310,7 +1321,7 @@
     drain(150_000);
     txw_stop();
     $display("SUMMARY tx resets: %0d rounds, %0d host requests answered before an FLR and not yet completed, %0d of them completed after it, %0d target requests matched no host request",
-             rounds, txf_owed_total, txf_owed_done, txf_unmatched);
+             rounds + 4, txf_owed_total, txf_owed_done, txf_unmatched);
     min_checks = 200;
   endtask
 
