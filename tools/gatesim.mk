@@ -11,6 +11,7 @@ GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_MACRO_MODELS = $(addprefix $(CURDIR)/rtl/macros/,$(filter %.sv,$(shell cat rtl/macros/hnt_macros.f)))
 GATE_ABS_DIR = $(abspath $(GATE_DIR))
+GATE_TESTS ?= syn/gate/tests.txt
 
 .PHONY: gatesim
 
@@ -32,10 +33,16 @@ gatesim:
 	  echo $(CURDIR)/dv/tb/hnt_tb.sv; \
 	  echo +incdir+$(CURDIR)/dv/tb; \
 	} > $(GATE_DIR)/gate_tb.f
+	python3 syn/gate/make_random_tb.py dv/tb/hnt_tb.sv $(GATE_DIR)/hnt_tb_random.sv
+	sed -e 's#^$(CURDIR)/dv/tb/hnt_tb.sv$$#$(GATE_ABS_DIR)/hnt_tb_random.sv#' \
+		$(GATE_DIR)/gate_tb.f > $(GATE_DIR)/gate_random_tb.f
+	grep -qx '$(GATE_ABS_DIR)/hnt_tb_random.sv' $(GATE_DIR)/gate_random_tb.f
 	{ echo "-F $(GATE_ABS_DIR)/gates.f"; \
 	  echo $(CURDIR)/syn/gate/hnt_gate_reset_tb.sv; \
+	  echo +incdir+$(CURDIR)/dv/tb; \
 	} > $(GATE_DIR)/gate_reset.f
 	sed -e 's#GATE_TB_F#$(GATE_ABS_DIR)/gate_tb.f#' -e 's#GATE_RESET_F#$(GATE_ABS_DIR)/gate_reset.f#' \
-		syn/gate/tests.txt > $(GATE_DIR)/tests.txt
+		-e 's#GATE_RANDOM_TB_F#$(GATE_ABS_DIR)/gate_random_tb.f#' \
+		$(GATE_TESTS) > $(GATE_DIR)/tests.txt
 	SIM_RUN=$(CURDIR)/tools/gate_run.sh JOBS=$(GATE_JOBS) TEST_TIMEOUT=$(GATE_TIMEOUT) \
 		dv/run_tests.sh $(GATE_DIR)/run dv/known_failures.txt $(GATE_DIR)/tests.txt
