@@ -30,64 +30,7 @@ module hnt_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT PORTS
-  logic                   rx_valid;
-  beat_t                  rx_data;
-  logic [Lanes-1:0]       rx_sop;
-  logic [Lanes-1:0]       rx_eop;
-  logic [Lanes-1:0][2:0]  rx_eop_dw;
-  logic [Lanes-1:0]       rx_discard;
-  logic                   tx_valid;
-  beat_t                  tx_data;
-  logic [Lanes-1:0]       tx_sop;
-  logic [Lanes-1:0]       tx_eop;
-  logic [Lanes-1:0][2:0]  tx_eop_dw;
-  logic                   tx_wait;
-  logic                   fc_link_up;
-  hnt_fc_cnt_t            fc_limit;
-  logic                   fc_limit_valid;
-  hnt_fc_cnt_t            fc_alloc;
-  logic                   fc_update_req;
-  logic                   fc_update_ack;
-  logic                   cfg_req;
-  hnt_cfg_t               cfg;
-  logic                   cfg_ack;
-  logic [NumErrTypes-1:0] err_event;
-  logic [NumErrTypes-1:0] err_advisory;
-  logic                   hdr_log_valid;
-  logic [127:0]           hdr_log;
-  err_e                   hdr_log_type;
-  logic                   hdr_log_release;
-  logic                   tx_pending;
-  logic                   tgt_p_valid;
-  logic                   tgt_p_ready;
-  hnt_tgt_req_t           tgt_p_req;
-  logic                   tgt_np_valid;
-  logic                   tgt_np_ready;
-  hnt_tgt_req_t           tgt_np_req;
-  logic                   tgt_rsp_valid;
-  logic                   tgt_rsp_ready;
-  hnt_tgt_rsp_t           tgt_rsp;
-  logic                   dma_wr_req_valid;
-  logic                   dma_wr_req_ready;
-  hnt_dma_wr_req_t        dma_wr_req;
-  logic                   dma_wr_data_valid;
-  logic                   dma_wr_data_ready;
-  beat_t                  dma_wr_data;
-  logic                   dma_wr_data_last;
-  logic                   dma_wr_done_valid;
-  hnt_dma_wr_done_t       dma_wr_done;
-  logic                   dma_rd_req_valid;
-  logic                   dma_rd_req_ready;
-  hnt_dma_rd_req_t        dma_rd_req;
-  logic                   dma_rd_valid;
-  logic                   dma_rd_ready;
-  hnt_dma_rd_data_t       dma_rd;
-  logic                   msg_tx_valid;
-  logic                   msg_tx_ready;
-  hnt_msg_t               msg_tx;
-  logic                   msg_rx_valid;
-  logic                   msg_rx_ready;
-  hnt_msg_t               msg_rx;
+  `include "hnt_tb_ports.svh"
 
   hnt_top #(
     .TimeoutShift(TbTimeoutShift)
