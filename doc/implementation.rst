@@ -95,21 +95,34 @@ Results
 Layout of each unit
 ~~~~~~~~~~~~~~~~~~~
 
-The first seven rows were measured by ``make pnr`` on commit 38af4dc of the
-main branch, on a shared machine under a load of 45 to 70 on 8 cores, and
-were not run again. The row of ``hnt_tag_cpl`` was measured by
-``make pnr-unit PNR_UNIT=hnt_tag_cpl`` on commit f719bfd of the main branch,
-with the floorplan settings above, under a load of about 10 to 15. Every run
-used ``NUM_CORES`` 4. Slacks are in picoseconds after routing, with
-parasitics extracted from the routed wires. Cells are those of the unit's
-synthesis, and area is that of every cell but fillers after layout. The
-summary of ``make pnr`` also gives power at both corners, the flow's estimate
-at its default activity.
+Five units were laid out again at commit 30f8855 of the main branch, in one
+call:
+
+.. code-block:: sh
+
+   make pnr PNR_UNITS="hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_rx_fc" PNR_CORES=4
+
+It ran on a shared machine under a load of about 40 to 60 on 8 cores, with
+synthesis and gate-level simulation of the whole design beside it. The rows
+of ``hnt_tx_req`` and ``hnt_tx_arb`` are still those of ``make pnr`` on
+commit 38af4dc (load 45 to 70), and the row of ``hnt_tag_cpl`` that of
+``make pnr-unit PNR_UNIT=hnt_tag_cpl`` on commit f719bfd, with the floorplan
+settings above (load 10 to 15). The RTL of ``hnt_tx_req`` and ``hnt_tx_arb``
+changed after 38af4dc, so their rows do not describe 30f8855. These three
+units must be laid out again on the commit of a release, so that
+``make pnr`` has passed every unit on one commit. Every run used
+``NUM_CORES`` 4.
+
+Slacks are in picoseconds after routing, with parasitics extracted from the
+routed wires. Cells are those of the unit's synthesis, and area is that of
+every cell but fillers after layout. The summary of ``make pnr`` also gives
+power at both corners, the flow's estimate at its default activity.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Macros
      - Area (um2)
@@ -122,6 +135,7 @@ at its default activity.
      - Equivalence (synthesized, routed)
      - Wall time (s)
    * - ``hnt_rx_parse``
+     - 30f8855
      - 11,212
      - 0
      - 2,072
@@ -132,32 +146,35 @@ at its default activity.
      - +30.0
      - 0
      - 0, 0
-     - 226
+     - 361
    * - ``hnt_rx_fc``
-     - 92,887
+     - 30f8855
+     - 93,663
      - 8
-     - 17,334
+     - 17,487
      - 44%
-     - +432.8
-     - +46.3
-     - +720.6
-     - +12.7
+     - +229.0
+     - +56.5
+     - +644.0
+     - +5.7
      - 0
      - 0, 0
-     - 605
+     - 1,434
    * - ``hnt_completer``
-     - 29,050
+     - 30f8855
+     - 29,985
      - 0
-     - 4,824
-     - 46%
-     - +537.5
-     - +31.6
-     - +749.5
-     - +26.3
+     - 4,938
+     - 47%
+     - +549.9
+     - +33.8
+     - +755.9
+     - +25.8
      - 0
      - 0, 0
-     - 766
+     - 554
    * - ``hnt_tx_req``
+     - 38af4dc
      - 38,264
      - 0
      - 6,178
@@ -170,6 +187,7 @@ at its default activity.
      - 0, 0
      - 577
    * - ``hnt_tx_arb``
+     - 38af4dc
      - 62,520
      - 24
      - 16,899
@@ -180,8 +198,9 @@ at its default activity.
      - +26.6
      - 0
      - 0, 0
-     - 1144
+     - 1,144
    * - ``hnt_cfg_ctl``
+     - 30f8855
      - 852
      - 0
      - 202
@@ -192,8 +211,9 @@ at its default activity.
      - +45.4
      - 0
      - 0, 0
-     - 211
+     - 82
    * - ``hnt_msg_err``
+     - 30f8855
      - 2,491
      - 0
      - 425
@@ -204,8 +224,9 @@ at its default activity.
      - +41.2
      - 0
      - 0, 0
-     - 117
+     - 256
    * - ``hnt_tag_cpl``
+     - f719bfd
      - 281,512
      - 18
      - 70,314
@@ -216,14 +237,87 @@ at its default activity.
      - +4.7
      - 0
      - 0, 0
-     - 1621
+     - 1,621
 
 Every unit listed has every net routed (no open in the wiring check), no
 router DRC violation, no failing endpoint at either corner, and both
 equivalence checks passed (exit 0). The macros of ``hnt_rx_fc`` (8) and
 ``hnt_tx_arb`` (24) were placed by the flow's macro placer, and a separate
-timing run of the routed ``hnt_tx_arb`` showed paths to the macros' pins timed
-at both corners. The first seven units took 3,646 s of wall time in all.
+timing run of the routed ``hnt_tx_arb`` at 38af4dc showed paths to the
+macros' pins timed at both corners. The five units at 30f8855 took 2,687 s of
+wall time in all.
+
+The RTL of ``hnt_cfg_ctl``, ``hnt_msg_err`` and ``hnt_rx_parse`` did not
+change between 38af4dc and 30f8855, and their figures came out the same to
+the last digit (the wall times aside), so the flow gives the same layout from
+the same inputs. ``hnt_completer`` and ``hnt_rx_fc`` changed between the two
+commits.
+
+At 30f8855 ``hnt_rx_fc`` has the smallest hold slack of the five units at
+the fast corner (+5.7 ps, against +12.7 ps at 38af4dc), and its setup slack at
+the slow corner fell from +432.8 to +229.0 ps with the changes to
+``hnt_rx_fc.sv`` and ``hnt_rx_fc_credit.sv`` between the two commits. Its
+layout took 1,010 s of the unit's 1,434 s, against 605 s for the whole unit
+at 38af4dc, under a similar load. The flow's steps peaked at 1.8 GB of memory
+for this unit, and the equivalence checks at about 2.0 GB (sampled every
+10 s).
+
+Checking that a row still holds
+"""""""""""""""""""""""""""""""
+
+A row stays valid at a later commit as long as the RTL of the unit, the
+package and the flow's settings are those of the commit it was measured at.
+The unit's netlist is built from these files alone (the synthesis reads the
+whole file list, but only the unit's hierarchy enters its netlist).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL besides ``rtl/hnt_pkg.sv``
+   * - ``hnt_cfg_ctl``
+     - ``rtl/ctl/hnt_cfg_ctl.sv``
+   * - ``hnt_msg_err``
+     - ``rtl/ctl/hnt_msg_err.sv``
+   * - ``hnt_rx_parse``
+     - ``rtl/rx/hnt_rx_parse.sv``, ``hnt_rx_parse_hdr.sv``,
+       ``hnt_rx_parse_pkg.sv``
+   * - ``hnt_completer``
+     - ``rtl/rx/hnt_completer.sv``, ``hnt_completer_ctx.sv``,
+       ``hnt_completer_form.sv``, ``hnt_completer_issue.sv``,
+       ``hnt_completer_pkg.sv``, ``hnt_completer_post.sv``,
+       ``hnt_completer_window.sv``, ``rtl/common/hnt_skid.sv``
+   * - ``hnt_rx_fc``
+     - ``rtl/rx/hnt_rx_fc.sv``, ``hnt_rx_fc_credit.sv``,
+       ``hnt_rx_fc_pair_fifo.sv``, ``hnt_rx_fc_pdata.sv``,
+       ``hnt_append.sv``, ``rtl/common/hnt_fifo.sv``,
+       ``hnt_ram_1r1w.sv``, ``rtl/macros/fakeregfile_64x64.sv``,
+       ``fakeregfile_128x64.sv``
+
+The flow's settings are ``syn/hnt_top.sdc``, ``syn/layout/``, and the
+synthesis and layout make fragments and script in ``tools/`` (``synth.mk``,
+``synth.tcl``, ``pnr.mk``, ``router``). The command below, run in a clone,
+prints nothing when every file behind the five rows at 30f8855 is unchanged
+at ``COMMIT``:
+
+.. code-block:: sh
+
+   git diff 30f8855 COMMIT -- rtl/hnt_pkg.sv \
+     rtl/ctl/hnt_cfg_ctl.sv rtl/ctl/hnt_msg_err.sv \
+     rtl/rx/hnt_rx_parse.sv rtl/rx/hnt_rx_parse_hdr.sv rtl/rx/hnt_rx_parse_pkg.sv \
+     rtl/rx/hnt_completer.sv rtl/rx/hnt_completer_ctx.sv rtl/rx/hnt_completer_form.sv \
+     rtl/rx/hnt_completer_issue.sv rtl/rx/hnt_completer_pkg.sv \
+     rtl/rx/hnt_completer_post.sv rtl/rx/hnt_completer_window.sv rtl/common/hnt_skid.sv \
+     rtl/rx/hnt_rx_fc.sv rtl/rx/hnt_rx_fc_credit.sv rtl/rx/hnt_rx_fc_pair_fifo.sv \
+     rtl/rx/hnt_rx_fc_pdata.sv rtl/rx/hnt_append.sv \
+     rtl/common/hnt_fifo.sv rtl/common/hnt_ram_1r1w.sv \
+     rtl/macros/fakeregfile_64x64.sv rtl/macros/fakeregfile_128x64.sv \
+     syn/hnt_top.sdc syn/layout \
+     tools/synth.mk tools/synth.tcl tools/pnr.mk tools/router
+
+A change to ``rtl/hnt_pkg.sv`` or to the flow's settings touches every row.
+A change to a unit's own files touches that row alone, and the unit must
+then be laid out again with ``make pnr-unit PNR_UNIT=UNIT``.
 
 ``hnt_tag_cpl`` took 94 s of synthesis, 1,029 s of layout and 498 s of
 equivalence checking. Its worst slacks are the smallest of any unit at the
@@ -298,10 +392,10 @@ What was not run
   did not meet its goals. Its layout took 1,474 s and the router ended with
   725 DRC violations, after which the extraction refused the layout. Its
   result above is from commit f719bfd alone.
-- The other seven units were laid out at commit 38af4dc. The main branch has
-  moved on since (1d3d3a3 changes the completion log, the arbiter and the
-  receive buffers), and those units have not been laid out again, so
-  ``make pnr`` has not run all eight units on one commit.
+- ``hnt_tx_req`` and ``hnt_tx_arb`` were laid out at commit 38af4dc, and
+  ``hnt_tag_cpl`` at f719bfd. The RTL of all three has changed since, so
+  ``make pnr`` has not yet run all eight units on one commit. The other five
+  units were laid out at 30f8855.
 - The whole of ``hnt_top`` is not laid out, so paths between units are timed
   only by ``make synth``, before layout.
 - No DRC deck beyond the router's own checks is run, and no LVS.
