@@ -381,6 +381,13 @@ slow corner.
      - 482,833
      - 50
      - ``u_tx_arb``, ``u_rx_fc``
+   * - 30f8855
+     - -256.3
+     - -8,077.4
+     - 94
+     - 482,833
+     - 50
+     - ``u_tx_arb``, ``u_rx_fc``
 
 The failing paths are fixed in the RTL of each unit. The clock is not
 relaxed.
@@ -412,20 +419,71 @@ unchanged. The netlist is built with ``TimeoutShift`` 0, while the testbench
 asks for 16. None of the tests below runs into a completion timeout, so this
 changes no result, and the shell prints a note.
 
-The test list is ``syn/gate/tests.txt``.
+The test list is ``syn/gate/tests.txt``, and ``GATE_TESTS`` can name another
+list in the same form.
 
 - ``gate_reset_from_x`` starts the whole netlist from unknown values, holds
   every input at a known idle value, and checks that every control output
   (valids, readies, acknowledges, starts and ends, credit counts, error
   events) is known in every cycle of reset and of the 32 cycles after it,
   with the link down and then up. Data outputs are qualified by these and are
-  not checked. The bench is ``syn/gate/hnt_gate_reset_tb.sv``.
+  not checked. The bench is ``syn/gate/hnt_gate_reset_tb.sv``. It declares
+  the signals on the ports of ``hnt_top`` through ``dv/tb/hnt_tb_ports.svh``,
+  the same include as the top-level testbench.
 - ``gate_dma_read_loop``, ``gate_dma_write``, ``gate_bar_rw`` and
   ``gate_random_mixed_s11`` run the top-level tests of the same names and
   seeds on the netlist, from a random two-state start drawn from the seed.
+- ``gate_random_short_s11`` runs ``random_mixed`` with seed 11 cut from 300
+  random steps to 40, which is 2,914 cycles at 30f8855 instead of 22,092.
+  The 40 steps end with the test's first random change of the configuration
+  (every 40th step), and the reference model checks 1,242 transactions where
+  the test asks for at least 200. The testbench sets the number of steps
+  inside the test, so ``make gatesim`` writes a copy of ``dv/tb/hnt_tb.sv``
+  with ``syn/gate/make_random_tb.py``, in which the number comes from
+  ``+RANDOM_STEPS`` (300 when it is not given) and every other line,
+  checks included, is unchanged. The script stops if the call it replaces is
+  not found exactly once.
+
+The copy with 300 steps was run in the simulator on the RTL at 30f8855 with
+seed 11, and gave the same cycle count (22,092) and the same counts of
+checked transactions (8,730) as ``random_mixed_s11`` from the top-level list.
+
+Results at 30f8855
+~~~~~~~~~~~~~~~~~~
+
+Measured by ``make gatesim GATE_TESTS=LIST`` with a list of the two tests
+below, on the netlist of ``make synth`` at commit 30f8855 (482,833 cells), on
+a shared machine under a load of about 40 to 60 on 8 cores, with the layout
+of five units beside it. The other four tests were not run again at this
+commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Result
+     - Wall time (s)
+   * - ``gate_reset_from_x``
+     - 40
+     - pass
+     - 16
+   * - ``gate_random_short_s11``
+     - 2,914
+     - pass
+     - 2,762
+
+``gate_random_short_s11`` gave the same cycle count, the same counts of
+TLPs, and the same 1,242 checked transactions as the RTL, and its change of
+configuration was acknowledged in the same cycle (2,552). It used 46 minutes
+of its hour (0.95 s per cycle, start-up included), so under a heavier load
+it can run into its time-out.
+
+Results at 38af4dc
+~~~~~~~~~~~~~~~~~~
 
 Measured by ``make gatesim`` on the netlist of ``make synth`` at commit
-38af4dc (389,250 cells), under the same machine load.
+38af4dc (389,250 cells), under a load of 45 to 70.
 
 .. list-table::
    :header-rows: 1
