@@ -249,7 +249,7 @@ wall time in all.
 
 The RTL of ``hnt_cfg_ctl``, ``hnt_msg_err`` and ``hnt_rx_parse`` did not
 change between 38af4dc and 30f8855, and their figures came out the same to
-the last digit (the wall times aside), so the flow gives the same layout from
+the last digit (the wall times aside), so the flow repeats its figures from
 the same inputs. ``hnt_completer`` and ``hnt_rx_fc`` changed between the two
 commits.
 
@@ -400,7 +400,7 @@ What was not run
   725 DRC violations, after which the extraction refused the layout. Its
   result above is from commit f719bfd alone.
 - ``hnt_tx_req`` and ``hnt_tx_arb`` were laid out at commit 38af4dc, and
-  ``hnt_tag_cpl`` at f719bfd. The RTL of all three has changed since, so
+  ``hnt_tag_cpl`` at f719bfd. The RTL of the first two has changed since, so
   ``make pnr`` has not yet run all eight units on one commit. The other five
   units were laid out at 30f8855.
 - The whole of ``hnt_top`` is not laid out, so paths between units are timed
