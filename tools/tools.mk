@@ -11,3 +11,5 @@ tools-versions:
 	@gatesyn --version
 	@laypnr -version
 	@eqcheck --version
+
+include tools/rtl_equiv.mk
