@@ -32,6 +32,8 @@ hnt_tx_arb.files.f
 ../rtl/tx/hnt_tx_arb_queue.sv
 ../rtl/tx/hnt_tx_arb_credit.sv
 ../rtl/tx/hnt_tx_arb_pack.sv
+../rtl/tx/hnt_tx_arb_out.sv
+../rtl/tx/hnt_tx_arb_drain.sv
 ../rtl/tx/hnt_tx_arb.sv
 ../rtl/common/hnt_fifo.sv
 ../rtl/common/hnt_skid.sv

@@ -16,7 +16,7 @@ module hnt_tx_arb
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          fn_reset_i,
     input  logic                          link_reset_i,
-    input  logic                          cpl_abort_i,  // drop a partly written completion
+    input  logic                          cpl_abort_i,       // drop a partly written completion
     // PRODUCERS
     input  logic                          p_valid_i,
     output logic                          p_ready_o,
@@ -480,8 +480,6 @@ module hnt_tx_arb
   end
 
   // CHOSEN TLPS
-  localparam int unsigned GrantDepth = 4;
-  localparam int unsigned GrantAw = $clog2(GrantDepth);
 
   tx_grant_t [Classes-1:0] head_entry;
   tx_grant_t [Classes-1:0] second_entry;
@@ -516,161 +514,48 @@ module hnt_tx_arb
   assign behind_entry = (second_class == grant_class) ? second_entry[grant_class]
                                                       : head_entry[second_class];
 
-  // Grant FIFO, two in and two out per cycle. It shifts toward entry 0, so the two oldest
-  // grants reach the output stage from flops.
-  tx_grant_t [GrantDepth-1:0] grant_mem_q;
-  logic      [     GrantAw:0] grant_count_q;
-  logic      [           1:0] out_grant_valid;
-  tx_grant_t [           1:0] out_grant;
-  logic      [           1:0] out_grant_take;
-  tx_grant_t [GrantDepth-1:0] grant_mem_d;
+  // OUTPUT SIDE
+  count_t  chosen_count;
+  count_t  sent_count;
+  count_t  pnm_inflight;
+  logic    out_xfer;
+  // The order checks read part of the packed beat.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_out_t out_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign grant_ready = (grant_count_q <= (GrantAw + 1)'(GrantDepth - 2));
-
-  always_comb begin
-    for (int unsigned k = 0; k < 2; k++) begin
-      out_grant_valid[k] = (grant_count_q > (GrantAw + 1)'(k));
-      out_grant[k]       = grant_mem_q[k];
-    end
-  end
-
-  always_comb begin
-    logic [GrantAw:0] kept;
-    kept = grant_count_q - (GrantAw + 1)'(out_grant_take);
-    for (int unsigned i = 0; i < GrantDepth; i++) begin
-      logic [GrantAw+1:0] from;
-      from = (GrantAw + 2)'(i) + (GrantAw + 2)'(out_grant_take);
-      grant_mem_d[i] = grant_mem_q[i];
-      if (from < (GrantAw + 2)'(GrantDepth)) begin
-        grant_mem_d[i] = grant_mem_q[from[GrantAw-1:0]];
-      end
-      if ((GrantAw + 1)'(i) == kept) begin
-        grant_mem_d[i] = first_entry;
-      end else if ((GrantAw + 1)'(i) == kept + 1'b1) begin
-        grant_mem_d[i] = behind_entry;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_count_q <= '0;
-    end else if (link_clear) begin
-      grant_count_q <= '0;
-    end else begin
-      grant_count_q <= grant_count_q - (GrantAw + 1)'(out_grant_take) + (GrantAw + 1)'(grant)
-                       + (GrantAw + 1)'(second);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    grant_mem_q <= grant_mem_d;
-  end
-
-  // OUTPUT STAGE
-  // No TLP starts after link down, only the one already open is finished.
-  logic    [1:0] pack_grant_valid;
-  logic          out_valid;
-  tx_out_t       out_beat;
-  logic          out_xfer;
-
-  assign pack_grant_valid = out_grant_valid & {2{!link_down}};
-
-  hnt_tx_arb_pack u_pack (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear_i      (link_clear),
-      .grant_valid_i(pack_grant_valid),
-      .grant_i      (out_grant),
-      .grant_take_o (out_grant_take),
-      .slot_valid_i (slot_valid),
-      .slot_data_i  (slot_data),
-      .slot_take_o  (slot_take),
-      .out_valid_o  (out_valid),
-      .out_ready_i  (!tx_wait_i),
-      .out_o        (out_beat)
+  hnt_tx_arb_out #(
+      .CountW(CountW)
+  ) u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .link_down_i    (link_down),
+      .link_clear_i   (link_clear),
+      .grant_i        (grant),
+      .grant_class_i  (grant_class),
+      .grant_entry_i  (first_entry),
+      .second_i       (second),
+      .second_class_i (second_class),
+      .second_entry_i (behind_entry),
+      .grant_ready_o  (grant_ready),
+      .slot_valid_i   (slot_valid),
+      .slot_data_i    (slot_data),
+      .slot_take_o    (slot_take),
+      .tx_valid_o     (tx_valid_o),
+      .tx_data_o      (tx_data_o),
+      .tx_sop_o       (tx_sop_o),
+      .tx_eop_o       (tx_eop_o),
+      .tx_eop_dw_o    (tx_eop_dw_o),
+      .tx_wait_i      (tx_wait_i),
+      .rd_sent_valid_o(rd_sent_valid_o),
+      .rd_sent_tag_o  (rd_sent_tag_o),
+      .open_o         (open_q),
+      .chosen_o       (chosen_count),
+      .sent_o         (sent_count),
+      .pnm_inflight_o (pnm_inflight),
+      .out_xfer_o     (out_xfer),
+      .out_beat_o     (out_beat)
   );
-
-  // A beat packed before link down can hold a new start behind the end of the open TLP. The
-  // start and its lanes are cut from the beat, so only the open TLP is finished.
-  logic [Lanes-1:0] lane_cut;
-
-  always_comb begin
-    logic cut;
-    cut = 1'b0;
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      cut         = cut || (link_down && out_beat.sop[l]);
-      lane_cut[l] = cut;
-    end
-  end
-
-  assign tx_valid_o = out_valid && !link_clear;
-  assign tx_sop_o   = out_beat.sop & ~lane_cut;
-  assign tx_eop_o   = out_beat.eop & ~lane_cut;
-  assign out_xfer   = tx_valid_o && !tx_wait_i;
-
-  // READ STARTS
-  // Reads fill slot 0 first, so slot 1 holds the read in lane 1 when lane 0 has one too.
-  logic report;
-
-  assign report             = out_xfer && !link_down;
-  assign rd_sent_valid_o[0] = report && (out_beat.read_end != '0);
-  assign rd_sent_tag_o[0]   = out_beat.read_end[0] ? out_beat.tag[0] : out_beat.tag[1];
-  assign rd_sent_valid_o[1] = report && (out_beat.read_end == '1);
-  assign rd_sent_tag_o[1]   = out_beat.tag[1];
-
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      tx_data_o[l*LaneW+:LaneW] = lane_cut[l] ? '0 : out_beat.data[l*LaneW+:LaneW];
-      tx_eop_dw_o[l]            = lane_cut[l] ? '0 : out_beat.eop_dw[l];
-    end
-  end
-
-  // TRANSFER ACCOUNTING
-  logic   [1:0] xfer_ends;
-  logic   [1:0] xfer_pnm_ends;
-  logic         open_d;
-  count_t       chosen_q;
-  count_t       sent_q;
-  count_t       pnm_inflight_q;
-
-  always_comb begin
-    xfer_ends     = '0;
-    xfer_pnm_ends = '0;
-    open_d        = open_q;
-    if (out_xfer) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        xfer_ends = xfer_ends + 2'(tx_eop_o[l]);
-        xfer_pnm_ends = xfer_pnm_ends + 2'(tx_eop_o[l] && (out_beat.lane_class[l] != ClassCpl));
-        if (tx_sop_o[l]) begin
-          open_d = 1'b1;
-        end
-        if (tx_eop_o[l]) begin
-          open_d = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q         <= 1'b0;
-      chosen_q       <= '0;
-      sent_q         <= '0;
-      pnm_inflight_q <= '0;
-    end else if (link_clear) begin
-      open_q         <= 1'b0;
-      chosen_q       <= '0;
-      sent_q         <= '0;
-      pnm_inflight_q <= '0;
-    end else begin
-      open_q <= open_d;
-      chosen_q <= chosen_q + count_t'(grant) + count_t'(second);
-      sent_q <= sent_q + count_t'(xfer_ends);
-      pnm_inflight_q <= pnm_inflight_q + count_t'(grant && (grant_class != ClassCpl))
-                        + count_t'(second && (second_class != ClassCpl)) - count_t'(xfer_pnm_ends);
-    end
-  end
 
   // FUNCTION RESET STATUS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -678,90 +563,25 @@ module hnt_tx_arb
       fn_idle_o <= 1'b0;
     end else begin
       fn_idle_o <= queue_empty[ClassP] && queue_empty[ClassNp] && queue_empty[ClassMsg]
-                   && (pnm_inflight_q == '0) && !open_q;
+                   && (pnm_inflight == '0) && !open_q;
     end
   end
 
   // DRAIN TRACKING
-  // Marked TLPs have left their queues when each class has let out the count seen at the
-  // mark, and have left the block once every TLP chosen until then has ended on the link.
-  // Dropped TLPs are the youngest of their queue and are taken off both counts, so a drop
-  // never stands in for an older TLP that is still queued.
-  typedef enum logic [1:0] {
-    DrainDone   = 2'd0,
-    DrainQueues = 2'd1,
-    DrainOutput = 2'd2
-  } drain_e;
-
-  drain_e               drain_q;
-  count_t [Classes-1:0] queued_q;
-  count_t [Classes-1:0] mark_q;
-  count_t               chosen_mark_q;
-  logic                 queues_clear;
-  count_t [Classes-1:0] queued_next;
-  count_t [Classes-1:0] mark_kept;
-  count_t               sent_behind;
-
-  // Two TLPs can end in one beat, so the sent count may step over the mark.
-  assign sent_behind = sent_q - chosen_mark_q;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Classes; c++) begin
-      count_t beyond;
-      queued_next[c] = queued_q[c] + count_t'(in_sop[c]) - queue_dropped[c];
-      beyond         = queued_next[c] - mark_q[c];
-      mark_kept[c]   = beyond[CountW-1] ? queued_next[c] : mark_q[c];
-    end
-  end
-
-  always_comb begin
-    queues_clear = 1'b1;
-    for (int unsigned c = 0; c < Classes; c++) begin
-      count_t left;
-      count_t behind;
-      left   = queued_q[c] - queue_count[c];
-      behind = left - mark_q[c];
-      if (behind[CountW-1]) begin
-        queues_clear = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_q       <= DrainDone;
-      queued_q      <= '0;
-      mark_q        <= '0;
-      chosen_mark_q <= '0;
-    end else begin
-      queued_q <= queued_next;
-
-      if (link_reset_i) begin
-        drain_q <= DrainDone;
-      end else if (drain_mark_i) begin
-        drain_q <= DrainQueues;
-        mark_q  <= queued_next;
-      end else begin
-        mark_q <= mark_kept;
-        unique case (drain_q)
-          DrainQueues: begin
-            if (queues_clear) begin
-              drain_q       <= DrainOutput;
-              chosen_mark_q <= chosen_q;
-            end
-          end
-          DrainOutput: begin
-            if (!sent_behind[CountW-1]) begin
-              drain_q <= DrainDone;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  assign drain_done_o = (drain_q == DrainDone);
+  hnt_tx_arb_drain #(
+      .CountW(CountW)
+  ) u_drain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_reset_i(link_reset_i),
+      .mark_i      (drain_mark_i),
+      .in_sop_i    (in_sop),
+      .dropped_i   (queue_dropped),
+      .count_i     (queue_count),
+      .chosen_i    (chosen_count),
+      .sent_i      (sent_count),
+      .done_o      (drain_done_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -804,48 +624,13 @@ module hnt_tx_arb
   second_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
     second && fn_reset_i |-> second_class == ClassCpl);
-  grant_fifo_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_count_q <= (GrantAw + 1)'(GrantDepth));
-  grant_take_held :
-  assert property (@(posedge clk) disable iff (!rst_n || link_clear)
-    (GrantAw + 1)'(out_grant_take) <= grant_count_q);
-
-  // Output framing under wait
-  logic frame_bad;
-
-  always_comb begin
-    logic open_lane;
-    open_lane = open_q;
-    frame_bad = 1'b0;
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      if (tx_sop_o[l]) begin
-        frame_bad = frame_bad || open_lane;
-        open_lane = 1'b1;
-      end
-      if (tx_eop_o[l]) begin
-        frame_bad = frame_bad || !open_lane;
-        open_lane = 1'b0;
-      end
-    end
-  end
-
+  // Output held under wait
   // verilog_format: off
   out_held :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset_i)
     tx_valid_o && tx_wait_i
     |=> tx_valid_o && $stable({tx_data_o, tx_sop_o, tx_eop_o, tx_eop_dw_o}));
   // verilog_format: on
-  out_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n || link_clear) open_q |-> tx_valid_o);
-  out_framing :
-  assert property (@(posedge clk) disable iff (!rst_n || link_clear) tx_valid_o |-> !frame_bad);
-  out_lane0_used :
-  assert property (@(posedge clk) disable iff (!rst_n || link_clear)
-    tx_valid_o |-> open_q || tx_sop_o[0] || tx_sop_o[1]);
-  idle_counts :
-  assert property (@(posedge clk) disable iff (!rst_n || link_clear)
-    (chosen_q - sent_q) <= count_t'(10) && pnm_inflight_q <= count_t'(10));
-
   // Reference queues for order and passing rules, with wide sequence numbers. They are
   // updated in program order within a cycle, and the functions look at part of a beat.
   /* verilator lint_off BLKSEQ */
