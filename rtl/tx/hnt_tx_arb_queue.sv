@@ -81,6 +81,7 @@ module hnt_tx_arb_queue
   ptr_t                       cons_q;  // beat held in the stream slot
   logic         [        1:0] fresh_q;  // beats read in the last cycle
   logic         [        1:0] hold_count_q;  // beats kept in the hold registers
+  logic         [        1:0] occupied_q;  // hold and fresh beats together
   logic         [ StoreW-1:0] hold_q                                                 [      2];
 
   logic                       beats_full;
@@ -379,7 +380,9 @@ module hnt_tx_arb_queue
 
   // STREAM SLOTS
   // The next two beats are shown from the hold registers and the beats read in the last
-  // cycle. Reads run ahead until two beats wait.
+  // cycle. Reads run ahead until two beats wait. The count of waiting beats has a register
+  // of its own, formed for every take like the others, because the take path of the output
+  // stage starts from it and has no time for the sum of the hold and fresh counts.
   logic [       1:0] occupied;
   logic [       1:0] reads;
   logic [StoreW-1:0] fresh    [2];
@@ -387,7 +390,7 @@ module hnt_tx_arb_queue
 
   assign fresh[0] = port_rdata[0];
   assign fresh[1] = port_rdata[ReadPorts-1];
-  assign occupied = hold_count_q + fresh_q;
+  assign occupied = occupied_q;
   assign view[0] = (hold_count_q != '0) ? hold_q[0] : fresh[0];
   assign view[1]  = (hold_count_q == 2'd2) ? hold_q[1] : ((hold_count_q == 2'd1) ? fresh[0] : fresh[1]);
 
@@ -406,6 +409,7 @@ module hnt_tx_arb_queue
   // index of the selects below is defined.
   logic [3:0][1:0] kept_by;
   logic [3:0][1:0] reads_by;
+  logic [3:0][1:0] occupied_by;
   logic [3:0]      trim_by;
   ptr_t [3:0]      cons_by;
   ptr_t [3:0]      rd_by;
@@ -433,6 +437,7 @@ module hnt_tx_arb_queue
         reads_by[k] = '0;
       end
       rd_by[k] = trim_by[k] ? (cons_by[k] + ptr_t'(kept_by[k])) : (rd_q + ptr_t'(reads_by[k]));
+      occupied_by[k] = kept_by[k] + reads_by[k];
     end
   end
 
@@ -446,12 +451,14 @@ module hnt_tx_arb_queue
       cons_q       <= '0;
       fresh_q      <= '0;
       hold_count_q <= '0;
+      occupied_q   <= '0;
     end else if (clear_i) begin
       wr_q         <= '0;
       rd_q         <= '0;
       cons_q       <= '0;
       fresh_q      <= '0;
       hold_count_q <= '0;
+      occupied_q   <= '0;
     end else begin
       if (drop_now) begin
         wr_q <= drop_to;
@@ -462,6 +469,7 @@ module hnt_tx_arb_queue
       cons_q       <= cons_by[beat_take_i];
       fresh_q      <= reads;
       hold_count_q <= kept_by[beat_take_i];
+      occupied_q   <= occupied_by[beat_take_i];
       rd_q         <= rd_by[beat_take_i];
     end
   end
@@ -503,6 +511,8 @@ module hnt_tx_arb_queue
     (wr_q - cons_q) >= ptr_t'(beat_take_i));
   beats_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_q - cons_q) <= ptr_t'(Depth));
+  occupied_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) occupied_q == hold_count_q + fresh_q);
   slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     (rd_q == cons_q + ptr_t'(occupied)) && (occupied <= 2'd2));
