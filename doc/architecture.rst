@@ -235,7 +235,8 @@ with a skid, so ``tx_wait`` reaches one register only. A TLP that starts and
 ends in lane 0 is followed in lane 1 of the same beat by the next grant. The
 NP, Cpl and Msg queues keep their beat RAM twice, so two beats of one class
 can be read per cycle, and each queue shows its next two beats from two hold
-registers. The RAMs are read in every cycle, and the stream takes the data
+registers. The count of beats shown has a register of its own, so the take
+path of the output stage starts from flops. The RAMs are read in every cycle, and the stream takes the data
 only in the cycle after it counted a read, because the take of the output
 stage comes too late for a read enable. The P queue reads one beat per cycle. Every read that starts is
 reported on ``rd_sent_*`` when its beat transfers, two per beat with slot 0
@@ -252,6 +253,31 @@ credit limits clear at once, no new TLP is chosen, a TLP partly sent to the
 DLL is finished, and then every queue is emptied. ``hnt_top`` closes a receive
 TLP cut short by link down as nullified in lane 0, so every unit rolls it
 back.
+
+``hnt_tx_arb`` keeps the posted numbering, the order and credit eligibility of
+the heads, the choice of the second TLP and the link-down control. The rest
+sits in sub-modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hnt_tx_arb_queue``
+     - One class queue: beat RAM, entries, head and second-head registers,
+       order flags and the beat stream
+   * - ``hnt_tx_arb_credit``
+     - Credit limits, headroom and the check of a head or a pair
+   * - ``hnt_tx_arb_drr``
+     - Deficit round robin for the first and second choice
+   * - ``hnt_tx_arb_out``
+     - Grant FIFO, output stage, link-down lane cut, read-start report and the
+       counts of chosen, sent and in-flight TLPs
+   * - ``hnt_tx_arb_pack``
+     - Output stage inside ``hnt_tx_arb_out``: lane packing and the DLL
+       register with its skid
+   * - ``hnt_tx_arb_drain``
+     - Drain tracking from ``drain_mark_i`` to ``drain_done_o``
 
 Transmit requests
 -----------------
