@@ -176,6 +176,11 @@ right after the header. ``hnt_tx_meta_t`` goes with the start beat: credit type
 and data credits, Relaxed Ordering, whether the TLP is a read and its tag, and
 the TLP length in DWs. A TLP may be handed over with gaps between beats.
 ``hnt_tx_arb`` makes a TLP eligible only when it is stored whole.
+A beat offered and not yet taken stays unchanged until it is taken, except
+that the completer may withdraw a waiting completion beat while ``fn_reset_i``
+is high (a context cancelled by the reset). The Cpl queue keeps nothing of a
+beat it has not taken, and its hold check and that of the completion stream
+contract lapse in those cycles.
 
 Transmit arbiter
 ----------------

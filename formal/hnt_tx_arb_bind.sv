@@ -5,13 +5,14 @@ bind hnt_tx_arb hnt_tx_stream_props #(
     .Cls  (hnt_tx_arb_pkg::ClassCpl),
     .MaxDw(3 + 128)
 ) u_cpl_stream_props (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .clear_i(cpl_abort_i || link_reset_i),
-    .valid_i(cpl_valid_i),
-    .ready_i(cpl_ready_o),
-    .beat_i (cpl_beat_i),
-    .meta_i (cpl_meta_i)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear_i   (cpl_abort_i || link_reset_i),
+    .withdraw_i(fn_reset_i),
+    .valid_i   (cpl_valid_i),
+    .ready_i   (cpl_ready_o),
+    .beat_i    (cpl_beat_i),
+    .meta_i    (cpl_meta_i)
 );
 
 bind hnt_tx_arb hnt_tx_stream_props #(

@@ -152,13 +152,14 @@ module hnt_tx_arb_fv
       .Cls   (ClassCpl),
       .MaxDw (MaxDw)
   ) u_cpl_props (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear_i(cpl_abort_i || link_reset_i),
-      .valid_i(valid_i[ClassCpl]),
-      .ready_i(ready[ClassCpl]),
-      .beat_i (beat_i[ClassCpl]),
-      .meta_i (meta_i[ClassCpl])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear_i   (cpl_abort_i || link_reset_i),
+      .withdraw_i(fn_reset_i),
+      .valid_i   (valid_i[ClassCpl]),
+      .ready_i   (ready[ClassCpl]),
+      .beat_i    (beat_i[ClassCpl]),
+      .meta_i    (meta_i[ClassCpl])
   );
 
   hnt_tx_stream_props #(

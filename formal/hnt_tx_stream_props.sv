@@ -10,6 +10,7 @@ module hnt_tx_stream_props
     input logic         clk,
     input logic         rst_n,
     input logic         clear_i,  // producer and queue restart between TLPs
+    input logic         withdraw_i = 1'b0,  // a beat not yet taken may be withdrawn
     input logic         valid_i,
     input logic         ready_i,
     input hnt_tx_beat_t beat_i,
@@ -113,7 +114,7 @@ module hnt_tx_stream_props
     if (!rst_n) begin
       stall_q <= 1'b0;
     end else begin
-      stall_q <= valid_i && !ready_i && !clear_i;
+      stall_q <= valid_i && !ready_i && !clear_i && !withdraw_i;
     end
   end
 
@@ -129,7 +130,7 @@ module hnt_tx_stream_props
   assign held_ok = !stall_q || (valid_i && (beat_i == beat_q) && (meta_i == meta_q));
 
   if (Assume) begin : g_assume
-    held : assume property (@(posedge clk) disable iff (!rst_n || clear_i) held_ok);
+    held : assume property (@(posedge clk) disable iff (!rst_n || clear_i || withdraw_i) held_ok);
     framing : assume property (@(posedge clk) disable iff (!rst_n || clear_i)
       !valid_i || framing_ok);
     beats : assume property (@(posedge clk) disable iff (!rst_n || clear_i)
@@ -139,7 +140,7 @@ module hnt_tx_stream_props
     meta : assume property (@(posedge clk) disable iff (!rst_n || clear_i)
       !(valid_i && beat_i.sop) || meta_ok);
   end else begin : g_assert
-    held : assert property (@(posedge clk) disable iff (!rst_n || clear_i) held_ok);
+    held : assert property (@(posedge clk) disable iff (!rst_n || clear_i || withdraw_i) held_ok);
     framing : assert property (@(posedge clk) disable iff (!rst_n || clear_i)
       !valid_i || framing_ok);
     beats : assert property (@(posedge clk) disable iff (!rst_n || clear_i)
@@ -152,7 +153,7 @@ module hnt_tx_stream_props
 `else
   // verilog_format: off
   held :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i || withdraw_i)
     valid_i && !ready_i |=> clear_i || (valid_i && $stable(beat_i) && $stable(meta_i)));
   // verilog_format: on
   framing :

@@ -26,6 +26,7 @@ module hnt_tx_arb_queue
     input  hnt_tx_meta_t               in_meta_i,
     input  logic         [ TxSeqW-1:0] in_seq_i,
     input  logic                       in_met_i,        // order met for a TLP that starts now
+    input  logic                       withdraw_i,      // a waiting beat may be withdrawn
     // ORDER MARKS
     input  logic         [ TxSeqW-1:0] mark_a_i,
     input  logic         [ TxSeqW-1:0] mark_b_i,
@@ -487,7 +488,7 @@ module hnt_tx_arb_queue
 `ifndef SYNTHESIS
   // verilog_format: off
   in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || clear_i || drop_i)
+  assert property (@(posedge clk) disable iff (!rst_n || clear_i || drop_i || withdraw_i)
     in_valid_i && !in_ready_o && !clear_i && !drop_i
     |=> in_valid_i && $stable({in_beat_i, in_meta_i}));
   // verilog_format: on
