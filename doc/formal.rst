@@ -237,6 +237,11 @@ all four inputs and proved on the outputs of ``hnt_tx_req`` (next section).
 
 The contract lapses in a cycle with ``fn_reset_i`` or ``link_reset_i`` high,
 and a producer restarts with a start beat afterwards.
+On the Cpl input the contract lapses with ``cpl_abort_i`` or ``link_reset_i``
+instead, because the completer finishes a partly written completion during a
+function reset. There only ``held`` lapses while ``fn_reset_i`` is high, since
+a completion beat not yet taken may be withdrawn when the reset cancels its
+context.
 
 Staged constraint sets:
 
@@ -477,6 +482,64 @@ credit state cleared. That run was on the arbiter before two starts per
 beat. On the current arbiter, whose output stage drops every start of a beat
 held at link down (specification, DLL transmit), stage 3 passes at
 ``f719bfd``. We did not trace which change closed it.
+
+Arbiter split
+-------------
+
+The grant FIFO, output stage, link-down cut, read-start report and transfer
+counts of ``hnt_tx_arb`` moved to ``hnt_tx_arb_out``, and its drain tracking
+to ``hnt_tx_arb_drain``, with no change of behaviour intended. We checked the
+split against a copy of the arbiter as it stood at ``30f8855``, kept outside
+the repository. Neither equivalence check gave an answer, so the split rests on
+the proofs, tests and mutants in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Run
+     - Result
+   * - Equivalence checking of the new RTL (as reference) against a netlist
+       of the old RTL from synthesis with same-polarity registers
+     - ``make rtl-equiv EQUIV_TOP=hnt_tx_arb EQUIV_OLD_F=OLD/rtl/hnt_top_macros.f
+       EQUIV_NEW_F=rtl/hnt_top_macros.f``, with the copy at ``OLD``
+     - No answer (exit 2). The 1,800 s wall budget ran out with all 82,047
+       compare points undecided, on a machine whose load stood between 40
+       and 60. Not a pass.
+   * - Fallback with the open tools: both versions read by Yosys with
+       ``read_slang``, flattened, memories mapped to registers, asynchronous
+       resets made synchronous, and the moved nets renamed to their old names;
+       then ``equiv_make`` and ``equiv_struct``, followed by ``equiv_simple
+       -seq 2`` in one run and ``equiv_induct -seq 1`` in another
+     - One-off script, not kept in the repository
+     - No answer. ``equiv_struct`` merged 26,854 cells and left 74,513
+       unproven. ``equiv_simple`` proved about 15,000 of them in 27 minutes
+       with no failure, and ``equiv_induct`` had not returned after 54
+       minutes (6 GB), when both were stopped. Not a pass.
+   * - Arbiter proofs of ``make formal`` on the split
+     - ``hnt_tx_arb.sby`` (every task) and ``hnt_tx_arb_drr.sby``
+     - Stages 1 to 3 pass to depths 9, 8 and 8, and the DRR contract is
+       proved. The cover task ran out of its 780 s once beside the stages,
+       and passed when run alone (701 s of wall time, 219 s of processor
+       time), with every cover statement reached at the steps of the results
+       table.
+   * - Simulation
+     - ``tx_arb`` and ``tx_arb_drr`` unit tests, and ``make test``
+     - 15 of 15 unit tests pass with the same figures as before. ``make
+       test``: 162 pass and the 3 known failures fail.
+   * - Arbiter proofs after the waiting-beat count of the queues got its own
+       register
+     - ``hnt_tx_arb.sby`` (every task) and ``hnt_tx_arb_drr.sby``
+     - Every task passes, the cover task within its 780 s
+   * - Arbiter proofs after a waiting completion beat may be withdrawn during
+       a function reset
+     - Tasks ``stage3`` and ``cover`` of ``hnt_tx_arb.sby`` (stages 1 and 2
+       have no function reset, so the change cannot reach them)
+     - Both pass
+   * - Mutants of the arbiter (m26, m27, m35), whose rows follow the moved
+       lines
+     - ``dv/mutants/run.sh`` with only ``hnt_tx_arb`` enabled
+     - All three killed
 
 Simulation
 ----------
