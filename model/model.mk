@@ -2,7 +2,7 @@
 
 MODEL_SRC     := model
 MODEL_BUILD   := build/model
-MODELS        := hnt_tag_msgs hnt_tag_pipe hnt_cpl_lines
+MODELS        := hnt_tag_msgs hnt_tag_pipe hnt_cpl_lines hnt_cpl_banks
 MODEL_SECONDS := 300
 RUMUR_FLAGS   := --deadlock-detection stuck --pack-state off
 MODEL_CFLAGS  := -O2 -mcx16
