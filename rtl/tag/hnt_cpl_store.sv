@@ -31,6 +31,8 @@ module hnt_cpl_store
     input  logic  [   Banks-1:0]             rd_busy_next_i,  // banks read in the next cycle
     input  logic                             rd_free_i,
     input  logic  [  LineAw-1:0]             rd_free_line_i,
+    output logic  [   Banks-1:0][  BankAw:0] bank_free_o,     // free lines the drain can take
+    output logic  [         1:0]             free_transit_o,  // lines read, not yet counted
     output logic  [   Banks-1:0]             bank_we_o,
     output logic  [   Banks-1:0][BankAw-1:0] bank_addr_o,
     output beat_t [   Banks-1:0]             bank_wdata_o,
@@ -132,26 +134,32 @@ module hnt_cpl_store
     return {|bits, first, |rest, second};
   endfunction
 
-  logic [   Banks-1:0][(1<<BankAw)-1:0] free_q;
-  logic [   Banks-1:0][     BankAw-1:0] pick_q;
-  logic [   Banks-1:0]                  pick_valid_q;
-  logic [   Banks-1:0]                  take;
-  logic                                 rd_free_q;  // lines read go back a cycle later
-  logic [  LineAw-1:0]                  rd_free_line_q;
-  logic [DrainMax-1:0]                  back_q;  // lines of dropped entries go back
-  logic [DrainMax-1:0][     LineAw-1:0] back_line_q;
+  logic [ Banks-1:0][(1<<BankAw)-1:0] free_q;
+  logic [ Banks-1:0][     BankAw-1:0] pick_q;
+  logic [ Banks-1:0]                  pick_valid_q;
+  logic [ Banks-1:0][       BankAw:0] count_q;  // free lines as the pick sees them
+  logic [ Banks-1:0]                  take;
+  logic                               rd_free_q;  // lines read go back a cycle later
+  logic [LineAw-1:0]                  rd_free_line_q;
+  logic                               rd_count_q;  // and are counted a cycle after that
+  logic [ BankW-1:0]                  rd_count_bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_free_q <= 1'b0;
+      rd_free_q  <= 1'b0;
+      rd_count_q <= 1'b0;
     end else begin
-      rd_free_q <= rd_free_i && !fn_reset_i;
+      rd_free_q  <= rd_free_i && !fn_reset_i;
+      rd_count_q <= rd_free_q && !fn_reset_i;
     end
   end
 
   always_ff @(posedge clk) begin
-    rd_free_line_q <= rd_free_line_i;
+    rd_free_line_q  <= rd_free_line_i;
+    rd_count_bank_q <= rd_free_line_q[BankW-1:0];
   end
+
+  assign free_transit_o = 2'(rd_free_q) + 2'(rd_count_q);
 
   for (genvar b = 0; b < Banks; b++) begin : g_free
     logic [  Groups-1:0][InGroupW-1:0] group_first;
@@ -179,26 +187,27 @@ module hnt_cpl_store
       end
     end
 
+    // The count follows the pick, which sees a line freed to the bitmap a
+    // cycle after it lands there
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         free_q[b]       <= '1;
         pick_q[b]       <= '0;
         pick_valid_q[b] <= 1'b1;
+        count_q[b]      <= (BankAw + 1)'(1 << BankAw);
       end else if (fn_reset_i) begin
         free_q[b]       <= '1;
         pick_q[b]       <= '0;
         pick_valid_q[b] <= 1'b1;
+        count_q[b]      <= (BankAw + 1)'(1 << BankAw);
       end else begin
+        count_q[b] <= count_q[b] - (BankAw + 1)'(take[b]) +
+            (BankAw + 1)'(rd_count_q && rd_count_bank_q == BankW'(b));
         if (take[b]) begin
           free_q[b][pick_q[b]] <= 1'b0;
         end
         if (rd_free_q && rd_free_line_q[BankW-1:0] == BankW'(b)) begin
           free_q[b][rd_free_line_q[LineAw-1:BankW]] <= 1'b1;
-        end
-        for (int k = 0; k < DrainMax; k++) begin
-          if (back_q[k] && back_line_q[k][BankW-1:0] == BankW'(b)) begin
-            free_q[b][back_line_q[k][LineAw-1:BankW]] <= 1'b1;
-          end
         end
         if (take[b] && first_free[BankAw] && first_free[BankAw-1:0] == pick_q[b]) begin
           pick_q[b]       <= second_free[BankAw-1:0];
@@ -211,71 +220,99 @@ module hnt_cpl_store
     end
   end
 
+  assign bank_free_o = count_q;
+
   // DRAIN
-  // Up to DrainMax final lines leave in buffer order each cycle, each to a
-  // bank with a free line that is not read in the next cycle, when the write
-  // takes place from registers. The choice looks at no tag state, so a line
-  // of a read that has failed or ended takes a line too, which goes back to
-  // its bank a cycle later.
+  // Up to DrainMax final lines leave in buffer order each cycle. A line of a
+  // read that is live and has not failed takes a free line, each in another
+  // bank, and a line of any other read is dropped without one. The banks
+  // with the most free lines are taken first, because the grant rule counts
+  // on that choice. Among equal counts a bank that the reader leaves alone in
+  // the next cycle comes first, then the round robin. A bank that the reader
+  // needs is still taken when it is among the fullest, and the read waits.
   localparam int unsigned RankW = BankW + 1;
   localparam int unsigned DrainIdxW = $clog2(DrainMax);
 
   logic   [   BankW-1:0]             rr_q;
   logic   [   Banks-1:0]             avail;
+  logic   [   Banks-1:0][ BankW-1:0] order;  // position counted from rr_q
   logic   [   Banks-1:0][ RankW-1:0] rank;
-  logic   [   Banks-1:0]             rotated;
-  logic   [   Banks-1:0][ RankW-1:0] prefix;
   logic   [   RankW-1:0]             navail;
   logic   [    PtrW-1:0]             ready_count;
-  logic   [    PtrW-1:0]             drain_n;
   beat_t  [DrainMax-1:0]             head_data;
   entry_t [DrainMax-1:0]             head_entry;
+  logic   [DrainMax-1:0]             head_keep;
+  logic   [DrainMax-1:0][ RankW-1:0] kept_before;  // kept lines ahead in the buffer
   logic   [DrainMax-1:0]             go;
+  logic   [DrainMax-1:0]             go_keep;
+  logic   [   RankW-1:0]             nkept;
   logic   [DrainMax-1:0][LineAw-1:0] go_line;
+  logic   [   Banks-1:0][ RankW-1:0] source;  // entry that each bank writes
 
   assign ready_count = commit_q - head_q;
 
+  function automatic logic fuller(logic [BankAw:0] count_a, logic busy_a, logic [BankW-1:0] order_a,
+                                  logic [BankAw:0] count_b, logic busy_b,
+                                  logic [BankW-1:0] order_b);
+    if (count_a != count_b) begin
+      return count_a > count_b;
+    end
+    if (busy_a != busy_b) begin
+      return busy_b;
+    end
+    return order_a < order_b;
+  endfunction
+
+  // Bank ranks
   always_comb begin
-    logic [RankW-1:0] count;
-    count = '0;
+    navail = '0;
     for (int b = 0; b < Banks; b++) begin
-      avail[b] = pick_valid_q[b] && !rd_busy_next_i[b] && !fn_reset_i;
+      avail[b] = pick_valid_q[b] && !fn_reset_i;
+      order[b] = BankW'(b) - rr_q;
+      navail   = navail + RankW'(avail[b]);
     end
-    // Rank of each available bank, counted from bank rr_q. The counts are
-    // taken side by side on the rotated mask rather than along a chain.
-    rotated = '0;
-    for (int step = 0; step < Banks; step++) begin
-      rotated[step] = avail[BankW'(rr_q+BankW'(step))];
-    end
-    for (int step = 0; step < Banks; step++) begin
-      prefix[step] = '0;
-      for (int j = 0; j < step; j++) begin
-        prefix[step] = prefix[step] + RankW'(rotated[j]);
+    for (int b = 0; b < Banks; b++) begin
+      rank[b] = '0;
+      for (int c = 0; c < Banks; c++) begin
+        if (c != b && avail[c] && fuller(
+                count_q[c], rd_busy_next_i[c], order[c], count_q[b], rd_busy_next_i[b], order[b]
+            )) begin
+          rank[b] = rank[b] + 1'b1;
+        end
       end
     end
-    for (int b = 0; b < Banks; b++) begin
-      rank[b] = prefix[BankW'(BankW'(b)-rr_q)];
-    end
-    count   = prefix[Banks-1] + RankW'(rotated[Banks-1]);
-    navail  = count;
-    drain_n = ready_count;
-    if (32'(navail) < 32'(drain_n)) begin
-      drain_n = PtrW'(navail);
-    end
-    if (32'(drain_n) > DrainMax) begin
-      drain_n = PtrW'(DrainMax);
-    end
-    drained = drain_n;
+  end
+
+  // Lines leaving
+  always_comb begin
+    logic [RankW-1:0] kept;
+    kept = '0;
     for (int k = 0; k < DrainMax; k++) begin
-      head_data[k]  = buf_data_q[BufAw'(head_q+PtrW'(k))];
+      head_data[k] = buf_data_q[BufAw'(head_q+PtrW'(k))];
       head_entry[k] = buf_entry_q[BufAw'(head_q+PtrW'(k))];
-      go[k]         = PtrW'(k) < drain_n;
-      go_line[k]    = '0;
+      head_keep[k] = live_i[head_entry[k].tag] && !failed_i[head_entry[k].tag];
+      kept_before[k] = kept;
+      go[k] = PtrW'(k) < ready_count && kept + RankW'(head_keep[k]) <= navail && !fn_reset_i;
+      go_keep[k] = go[k] && head_keep[k];
+      kept = kept + RankW'(head_keep[k]);
+    end
+    drained = '0;
+    nkept   = '0;
+    for (int k = 0; k < DrainMax; k++) begin
+      drained = drained + PtrW'(go[k]);
+      nkept   = nkept + RankW'(go_keep[k]);
+    end
+    for (int k = 0; k < DrainMax; k++) begin
+      go_line[k] = '0;
     end
     for (int b = 0; b < Banks; b++) begin
-      take[b] = avail[b] && PtrW'(rank[b]) < drain_n;
+      take[b]   = avail[b] && rank[b] < nkept;
+      source[b] = '0;
       for (int k = 0; k < DrainMax; k++) begin
-        if (avail[b] && rank[b] == RankW'(k)) begin
+        if (go_keep[k] && kept_before[k] == rank[b]) begin
+          source[b] = RankW'(k);
+        end
+        if (avail[b] && rank[b] == kept_before[k]) begin
           go_line[k] = {pick_q[b], BankW'(b)};
         end
       end
@@ -292,25 +329,22 @@ module hnt_cpl_store
     end
   end
 
-  // A bank writes only when its rank is below DrainMax, so the low bits of
-  // the rank are enough to pick its line and stay inside head_data
   always_ff @(posedge clk) begin
     for (int b = 0; b < Banks; b++) begin
       bank_addr_o[b]  <= pick_q[b];
-      bank_wdata_o[b] <= head_data[rank[b][DrainIdxW-1:0]];
+      bank_wdata_o[b] <= head_data[source[b][DrainIdxW-1:0]];
     end
   end
 
   // LINE CHAINS
-  // A cycle after the drain each line is chained to its tag, or goes back
-  // to its bank when its read has failed or ended. The lines of a tag arrive
+  // A cycle after the drain each kept line is chained to its tag. The lines
+  // of a tag arrive
   // in host address order, so the n-th line chained holds the n-th 64-byte
   // chunk of its read. The tag state is looked up at the drain. A read that
   // fails in between may still get the line, which is safe because the
   // reader counts a failed read's lines at least three cycles after its
   // failure shows, and the count includes such a line two cycles after the
   // drain.
-  logic   [DrainMax-1:0]             ch_keep_q;
   logic   [DrainMax-1:0]             ch_valid_q;
   entry_t [DrainMax-1:0]             ch_entry_q;
   logic   [DrainMax-1:0][LineAw-1:0] ch_line_q;
@@ -326,13 +360,8 @@ module hnt_cpl_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ch_valid_q <= '0;
-      ch_keep_q  <= '0;
     end else begin
-      ch_valid_q <= go & {DrainMax{!fn_reset_i}};
-      for (int k = 0; k < DrainMax; k++) begin
-        ch_keep_q[k] <= go[k] && !fn_reset_i && live_i[head_entry[k].tag] &&
-            !failed_i[head_entry[k].tag];
-      end
+      ch_valid_q <= go_keep & {DrainMax{!fn_reset_i}};
     end
   end
 
@@ -343,7 +372,7 @@ module hnt_cpl_store
 
   always_comb begin
     for (int k = 0; k < DrainMax; k++) begin
-      keep[k] = ch_keep_q[k] && !fn_reset_i;
+      keep[k] = ch_valid_q[k] && !fn_reset_i;
     end
   end
 
@@ -364,18 +393,6 @@ module hnt_cpl_store
         query_held_o = 1'b1;
       end
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      back_q <= '0;
-    end else begin
-      back_q <= ch_valid_q & ~keep & {DrainMax{!fn_reset_i}};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    back_line_q <= ch_line_q;
   end
 
   // The link of each kept line is worked out here and written in the next
@@ -478,11 +495,20 @@ module hnt_cpl_store
   commit_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(ready_count) <= 32'(used_count) && 32'(pending_count) <= 32'(used_count));
-  write_not_on_read_next :
-  assert property (@(posedge clk) disable iff (!rst_n) (take & rd_busy_next_i) == '0);
+  // The grant rule leaves enough banks for every line that is ready
+  drain_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
+    32'(drained) == ((32'(ready_count) < DrainMax) ? 32'(ready_count) : DrainMax));
   for (genvar b = 0; b < Banks; b++) begin : g_take
     take_rank_in_drain :
     assert property (@(posedge clk) disable iff (!rst_n) take[b] |-> 32'(rank[b]) < DrainMax);
+    count_is_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) (count_q[b] != '0) == pick_valid_q[b]);
+    count_is_bitmap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(count_q[b]) + 32'(rd_count_q && rd_count_bank_q == BankW'(b)) == $countones(
+        free_q[b]
+    ));
     take_is_free :
     assert property (@(posedge clk) disable iff (!rst_n || fn_reset_i)
       take[b] |-> free_q[b][pick_q[b]]);

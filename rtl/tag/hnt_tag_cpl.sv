@@ -234,19 +234,24 @@ module hnt_tag_cpl
   );
 
   // SPACE
+  logic [Banks-1:0][BankAw:0] bank_free;
+  logic [      1:0]           free_transit;
+
   hnt_cpl_space #(
       .CountW  (CountW),
       .NumLines(NumLines)
   ) u_space (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fn_reset_i   (fn_reset_i),
-      .req_i        (tag_req_i),
-      .grant_i      (grant),
-      .space_ok_o   (space_ok),
-      .chunks_o     (alloc_chunks),
-      .free_i       (free),
-      .free_chunks_i(free_chunks)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fn_reset_i    (fn_reset_i),
+      .req_i         (tag_req_i),
+      .grant_i       (grant),
+      .space_ok_o    (space_ok),
+      .chunks_o      (alloc_chunks),
+      .bank_free_i   (bank_free),
+      .free_transit_i(free_transit),
+      .free_i        (free),
+      .free_chunks_i (free_chunks)
   );
 
   // LINE ASSEMBLY
@@ -307,6 +312,8 @@ module hnt_tag_cpl
       .rd_busy_next_i(rd_busy_next),
       .rd_free_i     (rd_free),
       .rd_free_line_i(rd_free_line),
+      .bank_free_o   (bank_free),
+      .free_transit_o(free_transit),
       .bank_we_o     (bank_we),
       .bank_addr_o   (bank_addr),
       .bank_wdata_o  (bank_wdata),

@@ -1949,7 +1949,7 @@ module tb_hnt_tag_cpl;
     tlp_c full[$];
     tlp_c big;
     cpl_c parts[$];
-    int   waited;
+    int waited;
     rcb          = 64;
     random_order = 1'b0;
 
@@ -2023,8 +2023,8 @@ module tb_hnt_tag_cpl;
   // A read chosen before a function reset and sent after it restarts the
   // quarantine of its retired tag at the send
   task automatic test_flr_send();
-    tlp_c   held;
-    tlp_c   fresh[$];
+    tlp_c held;
+    tlp_c fresh[$];
     longint reuse_cycle;
     longint period;
     period                     = (425000 >> TimeoutShift) - 1;
@@ -2136,6 +2136,145 @@ module tb_hnt_tag_cpl;
     wait_drained(20000);
   endtask
 
+  // Cycles in which a request fits the reservation but not the bank rule
+  int rule_waits;
+  int buffer_peak;  // most lines seen in the log's write buffer
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.u_store.next_count) > buffer_peak) begin
+      buffer_peak = int'(dut.u_store.next_count);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tag_req_valid && !tag_req_ready && dut.u_space.reserve_ok &&
+        !dut.u_space.bank_ok) begin
+      rule_waits++;
+    end
+  end
+
+  // Banks of the log that hold more than the given number of free lines
+  function automatic int banks_above(int lines);
+    int n;
+    n = 0;
+    for (int b = 0; b < 8; b++) begin
+      if (int'(dut.u_store.count_q[b]) > lines) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Worst case of the bank rule. Two-line completions, one a beat, go to the
+  // two fullest banks, which move through four pairs of banks in a fixed
+  // pattern of eight cycles. The reads that land in one pair are given
+  // stream 0 and every other read stream 3, whose head is never answered
+  // until the end. Once stream 0 is delivered the free lines sit in two
+  // banks, and two-line reads answered two a beat follow.
+  task automatic test_bank_rule();
+    tlp_c head[2];
+    tlp_c fill[$];
+    int pair_slot[8] = '{1, 0, 0, 0, 0, 0, 1, 0};
+    rcb          = 4096;
+    random_order = 1'b0;
+    ready_pct    = 0;
+
+    add_request(64'hd0_0000, 64, 0, 512, 1'b0);
+    head[0]      = last_req();
+    head[0].lost = 1'b1;
+    add_request(64'hd0_1000, 64, 3, 512, 1'b0);
+    head[1]      = last_req();
+    head[1].lost = 1'b1;
+    for (int i = 0; i < 254; i++) begin
+      add_request(64'hd1_003c + 128 * i, 8, pair_slot[i%8] ? 0 : 3, 512, 1'b0);
+      fill.push_back(last_req());
+      fill[i].lost = 1'b1;
+    end
+    wait_all_granted(2000);
+    wait_cycles(20);
+    foreach (fill[i]) begin
+      link_q.push_back(make_cpl(fill[i], fill[i].addr, 8, 8));
+      wait_cycles(1);
+    end
+    wait_cycles(20);
+    link_q.push_back(make_cpl(head[0], head[0].addr, 64, 64));
+    wait_cycles(20);
+
+    ready_pct = 100;
+    while (stream_q[0].size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    for (int b = 0; b < 8; b++) begin
+      $display("bank %0d: %0d free lines after stream 0", b, dut.u_store.count_q[b]);
+    end
+    if (banks_above(2) != 2) begin
+      $error("free lines not gathered into two banks (%0d banks above two lines)", banks_above(2));
+      errors++;
+    end
+
+    host_latency = 2;
+    rcb          = 0;
+    for (int i = 0; i < 300; i++) begin
+      add_request(64'hd8_003c + 128 * i, 8, 1 + (i % 2), 512, 1'b0);
+    end
+    wait_all_granted(20000);
+    while (stream_q[1].size() > 0 || stream_q[2].size() > 0) begin
+      @(posedge clk);
+    end
+    if (banks_above(2) != 2) begin
+      $error("free lines left their two banks during the burst");
+      errors++;
+    end
+    $display("%0d cycles of tag requests held by the bank rule alone", rule_waits);
+    if (rule_waits == 0) begin
+      $error("the bank rule never held a request");
+      errors++;
+    end
+    link_q.push_back(make_cpl(head[1], head[1].addr, 64, 64));
+    wait_drained(20000);
+  endtask
+
+  // Tiny reads that mostly cross a line boundary, one completion each, two
+  // completions a beat in any order, with the read-data ready switching
+  // between stalls and full rate and some reads held back for a while
+  task automatic test_random_lines(int requests);
+    tlp_c held[$];
+    rcb            = 4096;
+    random_order   = 1'b1;
+    reorder_window = 0;
+    host_latency   = 60;
+    for (int i = 0; i < requests; i++) begin
+      longint base;
+      int     len;
+      base = 64'he0_0000 + 64 * i;
+      len  = 1 + $urandom_range(15);
+      if ($urandom_range(3) == 0) begin
+        add_request(base + $urandom_range(63 - len + 1), len, $urandom_range(3), 512, 1'b0);
+      end else begin
+        add_request(base + 64 - $urandom_range(1, len - 1 > 0 ? len - 1 : 1), len, $urandom_range(3
+                    ), 512, 1'b0);
+      end
+      if ($urandom_range(15) == 0) begin
+        held.push_back(last_req());
+        held[held.size()-1].hold = 1'b1;
+      end
+      if (i % 200 == 0) begin
+        ready_pct = ($urandom_range(1) == 0) ? 20 + $urandom_range(40) : 100;
+        foreach (held[j]) begin
+          held[j].hold = 1'b0;
+        end
+        held.delete();
+      end
+    end
+    wait_all_granted(200000);
+    foreach (held[j]) begin
+      held[j].hold = 1'b0;
+    end
+    ready_pct = 100;
+    wait_drained(100000);
+  endtask
+
   task automatic run_test(string name);
     if (name == "dr1") begin
       test_dr1();
@@ -2175,6 +2314,14 @@ module tb_hnt_tag_cpl;
       test_flr_send();
     end else if (name == "bank_burst") begin
       test_bank_burst();
+    end else if (name == "bank_rule") begin
+      test_bank_rule();
+    end else if (name == "random_lines") begin
+      int requests;
+      if (!$value$plusargs("requests=%d", requests)) begin
+        requests = 3000;
+      end
+      test_random_lines(requests);
     end else if (name == "lines") begin
       test_lines();
     end else if (name == "rid_change") begin
@@ -2189,6 +2336,8 @@ module tb_hnt_tag_cpl;
   // MAIN
   initial begin
     errors                   = 0;
+    rule_waits               = 0;
+    buffer_peak              = 0;
     cycle                    = 0;
     watchdog_limit           = 400000;
     active_stream            = -1;
@@ -2232,6 +2381,7 @@ module tb_hnt_tag_cpl;
     reset_dut();
     run_test(test_name);
     wait_cycles(30);
+    $display("write buffer peak %0d lines", buffer_peak);
     if (req_q.size() != 0 || exp_evt_type.size() != 0) begin
       $error("%0d tag requests and %0d error events still expected", req_q.size(),
              exp_evt_type.size());
