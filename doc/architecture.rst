@@ -385,28 +385,74 @@ completions, so up to four lines leave in one cycle.
 
 Lines wait in a 16-entry write buffer (``hnt_cpl_store``) until their
 completion ends, and a nullified or malformed completion rewinds the buffer
-to drop them. Final lines leave the buffer in order, up to four a cycle, each
-into a bank that has a free line and that the reader will not read in the
-next cycle, and the bank write itself takes place in that next cycle from
-registers. Each bank keeps a bitmap of its free lines and a registered pick of
-the lowest free one, so a line is taken without a search. The choice of banks
-looks at no tag state. The tag state is looked up with the drain. A cycle
-later the store gives each line back to its bank when its read had failed or
-ended, and otherwise works out its link into the tag's chain in address
+to drop them. Final lines leave the buffer in order, up to four a cycle. The
+tag state is looked up at the drain: a line of a read that is live and has
+not failed takes a free line in a bank, each line of the cycle in another
+bank, and a line of any other read leaves without one. The bank write takes
+place in the next cycle from registers. Each bank keeps a bitmap of its free
+lines, a registered pick of the lowest free one, so a line is taken without a
+search, and a count of the lines that the pick can reach (a line freed to the
+bitmap is counted a cycle later, when the pick sees it). A cycle after the
+drain the store works out each line's link into its tag's chain in address
 order, which it writes in the cycle after (first line per tag, next line per
-line, and the count per tag that the reader sees). A tag is not granted again while
-a line of it waits in the buffer or to be chained, so a line is never chained
-into a later read of the same tag.
+line, and the count per tag that the reader sees). A tag is not granted again
+while a line of it waits in the buffer or to be chained, so a line is never
+chained into a later read of the same tag.
+
+Banks are chosen by their counts, fullest first, because the grant rule
+below relies on that order. Among equal counts a bank that the reader will
+not read in the next cycle comes first, then a round robin. Writes never
+wait for the reader. A bank that the reader needs is still
+written when it is among the fullest, and the read waits a cycle.
+
+The grant rule makes the drain keep up. Lines arrive at up to four a cycle
+(two completions a beat, each across a line boundary) and the receive side
+cannot stall, while the drain places at most one line per bank a cycle. With
+``f_b`` the free lines of bank b, k cycles of drain can place at most
+``g(k) = sum_b min(f_b, k)`` lines, and four a cycle can be kept up for
+``m`` lines exactly when ``g(k) >= min(4k, m)`` for every k. The largest such
+m is ``M = min over j = 0 to 3 of S_j + j * (floor(S_j / (4 - j)) + 1)``,
+where ``S_j`` is the sum of the counts outside the j fullest banks. With the
+fullest banks drained first, a cycle of drain of d lines turns a state that
+passes for m into one that passes for m - d, so the property carries from
+grant to grant. ``hnt_cpl_space`` grants a read of n lines only when the
+lines outstanding plus n stay within M. The lines outstanding are taken as
+the free lines (with the two lines that the reader has just given back)
+less the unreserved lines, which counts every line of a granted read that
+is not in a bank, including lines read out whose reservation is not yet
+released. While the free lines are spread evenly M equals the free lines, so
+the rule then adds nothing to the reservation limit.
+
+The rule takes four cycles. Stage 1 registers the three largest counts,
+their total and the lines outstanding, stage 2 the sums outside the fullest
+banks (division by three is a multiply by 683/2048, exact below 2,048), stage
+3 the least candidate and stage 4 the budget. The budget is taken less every
+grant since the snapshot and plus the reservations released in its first
+two cycles. A release in a later cycle may hold a line read after the
+snapshot, so it counts through the next snapshot instead. Every correction
+is taken from registers, so the request port reaches only the last compare.
+After a reset the budget is the whole log, less the grants since.
+
+The write buffer holds the lines of completions not yet ended and final
+lines not yet drained. Since every final line is drained in the cycle after
+it becomes final, or behind at most the other lines that became final with
+it, the largest count is a 512-byte completion of nine lines ending in lane 0
+together with a two-line completion in lane 1, so 11 of the 16 entries. The
+longest completion brings one line a beat before it ends, during which
+earlier final lines drain at four a cycle. The unit tests saw at most nine. An assertion checks that the drain
+takes every ready line up to four each cycle, another that the buffer never
+passes its depth, and a third that every grant fits a reference bound worked
+out by stepping k. The Murphi model of the banks (``make model``) checks the
+rule, the fullest-first choice and the pipeline at three banks.
 
 The reader starts a tag only when all its lines are chained, or when it has
 failed, and then follows the chain, one line per beat, so beat k of a read is
 the k-th line of the tag and needs no realignment. A beat command waits one
 cycle in a command stage before it issues, so the banks that the issue stage
 may read in the next cycle (those of the command stage and of the issue
-stage) are known from registers and held back from writes. When the output
-queue may be full they are not held back, and a read that meets a write
-waits a cycle. A line is
-freed to its bank when its read is issued, because the beat then lives in the
+stage) are known from registers, and the drain puts them last among banks
+with equal counts. When the output queue may be full they are not marked,
+and a read that meets a write waits a cycle. A line is freed to its bank when its read is issued, because the beat then lives in the
 output queue, and reaches its bitmap a cycle later. A failed tag delivers
 error beats, reading and freeing the lines it has. Its first beat reads the
 tag's line count at least three cycles after the failure shows, and a line
@@ -421,14 +467,7 @@ a tag never changes owner while the reader still follows its chain. A
 placeholder reserves no lines and its beat count runs to 1,025 (64 KB that
 starts inside a chunk).
 
-The buffer depth and the drain of four lines a cycle do not suffice in every
-case. The drain writes at most one line per bank a cycle, and only into banks
-that hold a free line and that the reader leaves open (it may hold two back).
-When fewer than six banks qualify, completions of 8 bytes across a line
-boundary at two a beat bring four lines a cycle, more than leave, and the
-buffer overflows after a few cycles. An assertion flags it. The free lines
-can be gathered into few banks by the timing of completions, because the
-first bank tried turns by one every cycle. Error events leave on the lane where the completion ends.
+Error events leave on the lane where the completion ends.
 
 Configuration control
 ---------------------

@@ -9,7 +9,7 @@ design as built (after the first release of all eight units) added AB-1 to
 AB-7. A second review of the design as built, made from the documents after
 the changes for those cases, added the NR cases. Several of them found the
 documents silent where the design was already right, and those rows say so.
-NR-1 is open. The last column names the test or run that covers the case, or
+The last column names the test or run that covers the case, or
 says that none does yet. A test listed in the known issues still fails on the
 design.
 
@@ -231,9 +231,17 @@ design.
        using. When the free lines sit in two banks the buffer overflows and
        lines are lost, and the receive side cannot stall.
      - high
-     - open
-     - Top test ``nr1_line_burst``, whose second phase gathers the free lines
-       into two banks and fails (known issue). Unit test ``tag_cpl_bank_burst``.
+     - A read is granted only while the lines of granted reads not yet in a
+       bank fit the largest count m with ``sum_b min(f_b, k) >= min(4k, m)``
+       for every k, taken from per-bank free counts in a three-stage
+       pipeline. The drain takes the banks with the most free lines first
+       and no longer waits for the reader, and a line of a failed or ended
+       read takes no bank. The drain then places every ready line, up to four
+       a cycle, each cycle.
+     - Top tests ``nr1_line_burst`` and ``rx_throughput``. Unit tests
+       ``tag_cpl_bank_burst``, ``tag_cpl_bank_rule`` (free lines in two
+       banks, then two-line reads two a beat) and ``tag_cpl_random_lines``.
+       Bank model ``hnt_cpl_banks`` (``make model``).
    * - NR-2
      - An InitFC strobe in the first cycle of link up is lost when that cycle
        comes right after ``rst_n``, so the block has no partner limits and

@@ -499,6 +499,32 @@ total at most 512 lines. A read whose lines are not free waits, and the block
 stops accepting read TLP splits until they are. The reservation of a read is
 released when its last beat is accepted on the read-data port.
 
+The log has eight banks of 64 lines and places at most one line per bank and
+four lines per cycle, while completions can bring four lines a cycle (two
+8-byte completions a beat, each across a line boundary) and the receive side
+never stalls. A read is therefore also held back while the lines of granted
+reads could not be placed at that rate. With ``f_b`` the free lines of bank
+b and ``g(k)`` the sum over the banks of ``min(f_b, k)``, a read of n lines
+is granted only when ``L + n`` is at most the largest m for which
+``g(k) >= min(4k, m)`` holds for every k of 1 or more. L is the number of
+free lines less the number of unreserved lines, that is, every reserved line
+that is not held in a bank, including lines already read out of a read whose
+last beat has not been accepted. The rule is applied to counts four cycles
+old, with every grant since, and a release counts from the third cycle
+after it. When the free
+lines are spread evenly over the banks the bound is the number of free lines,
+and the rule holds back no read that the reservation limit admits. It holds
+reads back when the free lines sit in a few banks, for example after the
+application has read out only the reads whose lines lay in two banks. A
+read held by the rule is granted once enough lines are read out, so the
+read-data ready must not wait for a grant.
+
+With the rule every line of an ended completion is written to a bank within
+the next cycle, or behind at most the other lines that ended with it. The
+16-line write buffer then holds at most 11 lines: a 512-byte completion of
+nine lines ending in lane 0 together with a two-line completion in lane 1.
+No line is lost and the receive side never needs to stall.
+
 Errors
 ------
 

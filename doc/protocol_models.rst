@@ -4,8 +4,9 @@ Protocol models
 We model-check the read-tag protocol of ``hnt_tag_cpl`` in Murphi at the
 smallest sizes where requests collide. One model covers the messages between
 the read engine, the transmit queue, the host and the tag table. The second
-covers the completion check and commit pipeline cycle by cycle, and the third
-the completion log by line. ``make model``
+covers the completion check and commit pipeline cycle by cycle, the third
+the completion log by line and the fourth the drain of the log into its
+banks. ``make model``
 translates each model with rumur, compiles the verifier with ``-O2 -mcx16``
 into ``build/model/`` and runs it. Any error, a run without a clean result or
 a run over five minutes fails the target. The target runs outside CI.
@@ -122,10 +123,9 @@ line per completion. The steps are:
 * a read fails at any point before all its completions have ended, and a
   failure while one of its completions is in flight retires the tag into
   quarantine (a timeout)
-* the oldest final line leaves the buffer into any free line, whatever the
-  state of its read
-* in a later step the line joins its read's chain when the read was live
-  and had not failed at the drain, and goes back to the free lines otherwise
+* the oldest final line leaves the buffer, into a free line when its read is
+  live and has not failed, and without one otherwise
+* in a later step the line joins its read's chain
 * the reader starts a read once all its lines are chained, or once it has
   failed, and delivers one beat per step, reading and freeing the line of the
   beat and taking the next link at the same time
@@ -152,16 +152,64 @@ Writing the model forced these decisions:
   line is counted two cycles after its drain. The model chains a line in one
   step, where the RTL works the link out in one cycle and writes it in the
   next.
-* A line of a read that has ended borrows a free line for one step. Every
-  line in the buffer still finds a free line, because a failed read keeps its
-  reservation until delivered and an ended read's reservation is free or
-  taken by a read whose lines are not yet written.
+* A line of a read that has failed or ended takes no line. Every line that
+  takes one still finds a free line, because its read holds a reservation
+  for it.
 * A completion may end after its read timed out and was delivered. Its line
   is dropped, and its commit leaves the retired tag's state alone.
 
 The model leaves out banks (a bank with no free line only delays a drain),
 completions of more than one line, the order of streams, data values and FLR,
 which clears every part of the log at once.
+
+Log bank model
+--------------
+
+``model/hnt_cpl_banks.m`` models the rate at which the write buffer of the
+log drains into its banks, cycle by cycle, at a smaller scale than the
+design: three banks of two lines, a drain of two lines a cycle, one per bank,
+two lines arriving a cycle, three tags and reads of one or two lines. Each
+cycle runs these steps, all decided on the state that the cycle starts with:
+
+* the drain takes the ready lines in order, a line of a live read into the
+  bank with the most free lines among those not yet written in the cycle
+  (ties are left open, which covers the reader's preference and the round
+  robin), and a line of a failed read with no bank
+* the application reads one line of a finished or failed read, any read and
+  any bank, and the line comes back to its bank two cycles later; the
+  reservation is released two cycles after the last line is read
+* a live read may fail, and its lines still to come then need no bank
+* a read is granted when it fits both the reservation limit and the budget
+  of the four-stage pipeline of the design, with the same corrections for
+  grants and releases
+* up to two lines of any reads arrive, in order within a read
+
+Lines arriving into a full buffer of two (the arrival rate, so the drain
+must keep up every cycle) are an error, and so is a ready line of a live
+read that finds no bank. Each cycle the model also checks the closed form of
+the bound against its definition (the least g(k) below 2k), and invariants
+check that the estimate of lines outstanding covers the lines still to be
+placed.
+
+Writing the model forced these decisions:
+
+* Round-robin choice of banks is not enough under the rule. The drain must
+  take the fullest banks first, because only then does a cycle of drain of d
+  lines keep the rule for d lines fewer.
+* Lines read out but not yet released, and lines on their way back to a
+  bank, must count as outstanding, or a grant can take the place of a line
+  that is not yet free again.
+* A release may be added back to a budget only when every line of its read
+  was read before the snapshot, which holds for releases in the first two
+  cycles after it.
+* The reader cannot hold a bank against the drain, so a write takes a bank
+  that the reader needs and the read waits.
+
+The model leaves out completions that arrive after their read was released
+(in the design they take no bank and only a drain slot), the lines of a
+completion still open, nullified completions, the order of streams, data
+values and FLR. With those completions in, the model took 8.3 million
+states and about four minutes, over the limit of the target.
 
 Results
 -------
@@ -187,9 +235,14 @@ Measured with rumur 2025.02.02 on eight threads.
      - 12 s
      - no error
    * - ``hnt_cpl_lines``
-     - 522,122
-     - 2,369,616
-     - 25 s
+     - 286,528
+     - 1,117,070
+     - 22 s
+     - no error, no deadlock
+   * - ``hnt_cpl_banks``
+     - 5,699,920
+     - 9,032,610
+     - 116 s
      - no error, no deadlock
 
 Counterexamples and directed tests
@@ -251,6 +304,28 @@ of the top-level testbench.
      - None. The buffer drains within a few cycles whenever banks have free
        lines, so the case cannot be set up from the ports, and the rule is
        covered by this model alone.
+   * - The grant uses the reservation limit alone (``hnt_cpl_banks``)
+     - A failed read's line is read out of one bank and its reservation
+       released. A two-line read is granted while the free lines sit in one
+       bank and the returning line is still on its way, both lines arrive in
+       one cycle, and the second finds no bank.
+     - Unit test ``tag_cpl_bank_rule``, which gathers the free lines into two
+       banks and then sends two-line completions two a beat. Top test
+       ``nr1_line_burst``.
+   * - The drain takes any bank with a free line (``hnt_cpl_banks``)
+     - The drain leaves the fullest bank alone in two cycles, a two-line read
+       is granted on the budget of the earlier state, and its second line
+       finds no bank.
+     - None beyond ``tag_cpl_bank_rule``, which sets the banks by the
+       fullest-first order and fails its own check under another choice.
+   * - A reservation is released one cycle after its last line is read
+       (``hnt_cpl_banks``)
+     - The release is added back to a budget whose snapshot still counted
+       the line as held in its bank, so the budget counts the line twice and
+       a later line finds no bank.
+     - None. The read-data path cannot release a reservation that early, and
+       the assertion of every grant against the reference bound covers the
+       pipeline in every test.
    * - The commit does not re-read the tag state
      - A read is sent and times out. Its late completion arrives in the next
        cycle, the stale lookup still shows the tag sent, and the completion is

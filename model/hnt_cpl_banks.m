@@ -24,11 +24,10 @@ type
   budget_t: -BudgetMax..BudgetMax;
   sum_t: 0..4 * NumLines + 8;
 
-  -- Live: granted, lines arriving and chained. Failed: gets no more lines
-  -- into a bank, still holds its reservation. Done: every beat read, the
-  -- last one not yet accepted. Retired: released, but a completion in
-  -- flight still brings lines that need no bank.
-  tag_e: enum { TagFree, TagLive, TagFailed, TagDone, TagRetired };
+  -- Live: granted, lines arriving and chained. Failed: its lines still
+  -- arrive but need no bank, and it holds its reservation. Done: every beat
+  -- read, the last one not yet accepted.
+  tag_e: enum { TagFree, TagLive, TagFailed, TagDone };
 
   phase_e: enum { PhDrain, PhRead, PhGrant, PhArrive };
 
@@ -60,11 +59,13 @@ var
   s1_l: sum_t;
   s2_m: sum_t;
   s2_adj: budget_t;
+  s3_m: sum_t;
+  s3_adj: budget_t;
   budget: budget_t;
   granted: chunk_t;                    -- lines granted in this cycle
   granted_last: chunk_t;
-  released: chunk_t;                   -- reservation released in this cycle
-  released_last: chunk_t;
+  released: lines_t;                   -- reservations released in this cycle
+  released_last: lines_t;
 
 -- HELPERS
 
@@ -238,17 +239,8 @@ end;
 procedure release(t: tag_t);
 begin
   reserved := reserved - tags[t].chunks;
-  released := tags[t].chunks;
-  if tags[t].arrived < tags[t].chunks then
-    tags[t].state := TagRetired;
-    for b: bank_t do
-      undefine tags[t].held[b];
-    end;
-    undefine tags[t].read;
-    undefine tags[t].settle;
-  else
-    clear_tag(tags[t]);
-  end;
+  released := released + tags[t].chunks;
+  clear_tag(tags[t]);
 end;
 
 procedure last_beat(t: tag_t);
@@ -303,8 +295,8 @@ end;
 
 -- READ: the application takes one line of a finished read, in any order
 -- across reads. The line goes back to its bank two cycles later. The
--- reservation is released when the last beat is accepted, two or more
--- cycles after its line was read.
+-- reservation is released when the last beat is accepted, here exactly two
+-- cycles after its line was read, the earliest the design allows.
 ruleset t: tag_t; b: bank_t do
   rule "read a line"
     phase = PhRead &
@@ -333,14 +325,6 @@ ruleset t: tag_t do
     phase := PhGrant;
   end;
 
-  rule "last beat accepted"
-    phase = PhRead & tags[t].state = TagDone & tags[t].settle = 2
-  ==>
-  begin
-    release(t);
-    phase := PhGrant;
-  end;
-
   rule "read fails"
     phase = PhRead & tags[t].state = TagLive
   ==>
@@ -349,13 +333,6 @@ ruleset t: tag_t do
     phase := PhGrant;
   end;
 
-  rule "quarantine ends"
-    phase = PhRead & tags[t].state = TagRetired
-  ==>
-  begin
-    clear_tag(tags[t]);
-    phase := PhGrant;
-  end;
 endruleset;
 
 rule "no read"
@@ -369,7 +346,7 @@ end;
 ruleset t: tag_t; n: size_t do
   rule "grant a read"
     phase = PhGrant & tags[t].state = TagFree & !in_buffer(t) &
-    reserved + n <= NumLines & n <= budget
+    reserved + n <= NumLines & n <= budget - granted_last
   ==>
   begin
     tags[t].state := TagLive;
@@ -397,7 +374,7 @@ end;
 ruleset t: tag_t do
   rule "a line arrives"
     phase = PhArrive & arrived < ArriveMax &
-    (tags[t].state = TagLive | tags[t].state = TagFailed | tags[t].state = TagRetired) &
+    (tags[t].state = TagLive | tags[t].state = TagFailed) &
     tags[t].arrived < tags[t].chunks
   ==>
   begin
@@ -411,21 +388,29 @@ ruleset t: tag_t do
   end;
 endruleset;
 
--- END OF CYCLE: lines read come back, the budget pipeline moves on. The
--- bound of a snapshot is ready two cycles later, less the grants since and
--- plus the releases of its first two cycles.
+-- END OF CYCLE: lines read come back, the budget pipeline moves on. A
+-- snapshot's bound is the budget three cycles later, less every grant since
+-- and plus the releases of its first two cycles, each correction taken from
+-- the last cycle's grant and release as the registers hold them.
 rule "cycle ends"
   phase = PhArrive
 ==>
-var adj: budget_t;
 begin
-  if s2_m - s2_adj - granted < -BudgetMax | s2_m - s2_adj - granted > BudgetMax then
+  if s3_m - s3_adj - granted_last < -BudgetMax | s3_m - s3_adj - granted_last > BudgetMax then
     error "budget out of the model's range";
   end;
-  budget := s2_m - s2_adj - granted;
+  budget := s3_m - s3_adj - granted_last;
+  for t: tag_t do
+    if tags[t].state = TagDone then
+      if tags[t].settle = 2 then
+        release(t);
+      end;
+    end;
+  end;
+  s3_m := s2_m;
+  s3_adj := s2_adj + granted_last - released_last;
   s2_m := s1_m;
-  adj := s1_l + granted_last + granted - released_last - released;
-  s2_adj := adj;
+  s2_adj := s1_l + granted_last - released_last;
   s1_m := snap_m;
   s1_l := snap_l;
   granted_last := granted;
@@ -479,6 +464,8 @@ begin
   s1_l := 0;
   s2_m := NumLines;
   s2_adj := 0;
+  s3_m := NumLines;
+  s3_adj := 0;
   budget := NumLines;
   granted := 0;
   granted_last := 0;

@@ -48,7 +48,6 @@ type
 
 var
   chain_busy: boolean;   -- a drained line waits to be chained or given back
-  chain_keep: boolean;   -- its read was live and had not failed at the drain
   chain_entry: entry_t;
   chain_line: line_t;
   tags: array [tag_t] of tag_state_t;
@@ -270,11 +269,16 @@ ruleset t: tag_t do
   end;
 endruleset;
 
--- The oldest final line leaves the buffer into any free line. The choice
--- looks at no tag state.
+-- The oldest final line leaves the buffer. A line of a read that is live
+-- and has not failed takes a free line, and any other line is dropped.
+function head_kept(): boolean;
+begin
+  return tags[buf[0].tag].state = TagLive & !tags[buf[0].tag].failed;
+end;
+
 ruleset l: line_t do
   rule "drain a line"
-    fill > 0 & buf[0].final & !lines[l].busy & !chain_busy
+    fill > 0 & buf[0].final & head_kept() & !lines[l].busy & !chain_busy
   ==>
   begin
     lines[l].busy := true;
@@ -283,22 +287,27 @@ ruleset l: line_t do
     lines[l].chunk := buf[0].chunk;
     undefine lines[l].next;
     chain_busy := true;
-    chain_keep := tags[buf[0].tag].state = TagLive & !tags[buf[0].tag].failed;
     chain_entry := buf[0];
     chain_line := l;
     pop_buffer();
   end;
 endruleset;
 
+rule "drop a line"
+  fill > 0 & buf[0].final & !head_kept()
+==>
+begin
+  pop_buffer();
+end;
+
 rule "no free line for a drain"
-  fill > 0 & buf[0].final & free_lines() = 0
+  fill > 0 & buf[0].final & head_kept() & free_lines() = 0
 ==>
 begin
   error "a line to write finds no free line";
 end;
 
--- Next step: the line joins its read's chain if the read was live and had
--- not failed at the drain, and goes back to the free lines otherwise
+-- Next step: the line joins its read's chain
 rule "chain a line"
   chain_busy
 ==>
@@ -307,28 +316,23 @@ var t: tag_t;
 begin
   t := chain_entry.tag;
   l := chain_line;
-  if chain_keep then
-    if tags[t].state != TagLive then
-      error "line chained into a read that is no longer live";
-    end;
-    if tags[t].use != chain_entry.use then
-      error "line of an earlier read chained into a later one";
-    end;
-    if chain_entry.chunk != tags[t].chained then
-      error "line out of address order";
-    end;
-    if tags[t].chained = 0 then
-      tags[t].first := l;
-    else
-      lines[tags[t].last].next := l;
-    end;
-    tags[t].last := l;
-    tags[t].chained := tags[t].chained + 1;
-  else
-    clear_line(lines[l]);
+  if tags[t].state != TagLive then
+    error "line chained into a read that is no longer live";
   end;
+  if tags[t].use != chain_entry.use then
+    error "line of an earlier read chained into a later one";
+  end;
+  if chain_entry.chunk != tags[t].chained then
+    error "line out of address order";
+  end;
+  if tags[t].chained = 0 then
+    tags[t].first := l;
+  else
+    lines[tags[t].last].next := l;
+  end;
+  tags[t].last := l;
+  tags[t].chained := tags[t].chained + 1;
   chain_busy := false;
-  undefine chain_keep;
   clear_entry(chain_entry);
   undefine chain_line;
 end;
@@ -402,8 +406,6 @@ begin
   fill := 0;
   open := false;
   chain_busy := false;
-  undefine chain_keep;
-  undefine chain_keep;
   clear_entry(chain_entry);
   undefine chain_line;
   unreserved := NumLines;
