@@ -6,7 +6,7 @@ BUILD ?= build
 TOP := hnt_top
 RTL_F := rtl/hnt_top.f
 RTL_MACRO_F := rtl/hnt_top_macros.f
-TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt dv/tests/review.txt dv/tests/review2.txt)
+TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt dv/tests/review.txt dv/tests/review2.txt dv/tests/tx.txt)
 
 include tools/tools.mk
 include tools/synth.mk
@@ -18,6 +18,8 @@ include tools/gatesim.mk
 -include model/model.mk
 -include dv/vectors/vectors.mk
 -include dv/regress/regress.mk
+
+TEST_LISTS += $(wildcard dv/tests/log.txt)
 
 .PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
 

@@ -30,64 +30,7 @@ module hnt_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT PORTS
-  logic                   rx_valid;
-  beat_t                  rx_data;
-  logic [Lanes-1:0]       rx_sop;
-  logic [Lanes-1:0]       rx_eop;
-  logic [Lanes-1:0][2:0]  rx_eop_dw;
-  logic [Lanes-1:0]       rx_discard;
-  logic                   tx_valid;
-  beat_t                  tx_data;
-  logic [Lanes-1:0]       tx_sop;
-  logic [Lanes-1:0]       tx_eop;
-  logic [Lanes-1:0][2:0]  tx_eop_dw;
-  logic                   tx_wait;
-  logic                   fc_link_up;
-  hnt_fc_cnt_t            fc_limit;
-  logic                   fc_limit_valid;
-  hnt_fc_cnt_t            fc_alloc;
-  logic                   fc_update_req;
-  logic                   fc_update_ack;
-  logic                   cfg_req;
-  hnt_cfg_t               cfg;
-  logic                   cfg_ack;
-  logic [NumErrTypes-1:0] err_event;
-  logic [NumErrTypes-1:0] err_advisory;
-  logic                   hdr_log_valid;
-  logic [127:0]           hdr_log;
-  err_e                   hdr_log_type;
-  logic                   hdr_log_release;
-  logic                   tx_pending;
-  logic                   tgt_p_valid;
-  logic                   tgt_p_ready;
-  hnt_tgt_req_t           tgt_p_req;
-  logic                   tgt_np_valid;
-  logic                   tgt_np_ready;
-  hnt_tgt_req_t           tgt_np_req;
-  logic                   tgt_rsp_valid;
-  logic                   tgt_rsp_ready;
-  hnt_tgt_rsp_t           tgt_rsp;
-  logic                   dma_wr_req_valid;
-  logic                   dma_wr_req_ready;
-  hnt_dma_wr_req_t        dma_wr_req;
-  logic                   dma_wr_data_valid;
-  logic                   dma_wr_data_ready;
-  beat_t                  dma_wr_data;
-  logic                   dma_wr_data_last;
-  logic                   dma_wr_done_valid;
-  hnt_dma_wr_done_t       dma_wr_done;
-  logic                   dma_rd_req_valid;
-  logic                   dma_rd_req_ready;
-  hnt_dma_rd_req_t        dma_rd_req;
-  logic                   dma_rd_valid;
-  logic                   dma_rd_ready;
-  hnt_dma_rd_data_t       dma_rd;
-  logic                   msg_tx_valid;
-  logic                   msg_tx_ready;
-  hnt_msg_t               msg_tx;
-  logic                   msg_rx_valid;
-  logic                   msg_rx_ready;
-  hnt_msg_t               msg_rx;
+  `include "hnt_tb_ports.svh"
 
   hnt_top #(
     .TimeoutShift(TbTimeoutShift)
@@ -177,6 +120,7 @@ module hnt_tb;
   bit           cpl_split_max = 1;  // largest completions the rules allow
   bit           cpl_fixed = 0;  // every completion ends at the first split point
   int unsigned  credit_late_max = 0;
+  bit           tx_credit_hold = 0;  // link partner returns no credit on its own
   int unsigned  fc_ack_delay_max = 2;
   bit           tx_finite_cpl = 0;
 
@@ -289,6 +233,7 @@ module hnt_tb;
 
   function automatic void rx_send(tb_tlp t);
     if (rx_null_pct != 0 && chance(rx_null_pct)) rx_q.push_back(rx_garbage());
+    lg_rx_hook(t);
     rx_q.push_back(rx_make(t, 0));
   endfunction
 
@@ -534,7 +479,8 @@ module hnt_tb;
         continue;
       end
       if (!fc_link_up) tx_stale = 1;
-      if (tx_held && (!tx_valid || tx_data !== tx_held_data ||
+      // After link down a held beat may drop its starts, which the transmit tests check
+      if (tx_held && fc_link_up && (!tx_valid || tx_data !== tx_held_data ||
                       {tx_sop, tx_eop, tx_eop_dw[0][0], tx_eop_dw[1][0]} !== tx_held_ctl))
         tb_fail($sformatf("transmit beat changed during tx_wait in cycle %0d: valid %0b sop %b eop %b, held sop/eop %b, link up %0b",
                           cycle, tx_valid, tx_sop, tx_eop, tx_held_ctl[5:2], fc_link_up));
@@ -630,9 +576,9 @@ module hnt_tb;
         bogus_kind = -1;
         continue;
       end
-      if (!dll_up || !fc_link_up) continue;
+      if (!dll_up || !fc_link_up || tx_credit_hold) continue;
       if (credit_late_max != 0) repeat ($urandom_range(credit_late_max, 0)) @(posedge clk);
-      if (!dll_up || !fc_link_up) continue;
+      if (!dll_up || !fc_link_up || tx_credit_hold) continue;
       if (tx_free.ph + tx_free.pd + tx_free.nph + tx_free.npd + tx_free.cplh + tx_free.cpld != 0) begin
         hnt_fc_cnt_t give;
         give.ph = (tx_init.ph == 0) ? 0 : (credit_late_max == 0 ? tx_free.ph : $urandom_range(tx_free.ph, 0));
@@ -3046,11 +2992,15 @@ module hnt_tb;
       "reset_rst": test_reset("rst");
       "reset_flr": test_reset("flr");
       "reset_link": test_reset("link");
+      "log_tiny_cross", "log_selective_free", "log_random_mix", "log_random_mix_long",
+          "log_full_rate_edge":
+      run_log_test(test_name);
       default: begin
         bit handled;
         run_directed_test(test_name, handled);
         if (!handled) run_review_test(test_name, handled);
         if (!handled) run_review2_test(test_name, handled);
+        if (!handled) run_tx_test(test_name, handled);
         if (!handled) tb_fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -3072,5 +3022,7 @@ module hnt_tb;
 `include "hnt_tb_directed.svh"
 `include "hnt_tb_review.svh"
 `include "hnt_tb_review2.svh"
+`include "hnt_tb_log.svh"
+`include "hnt_tb_tx.svh"
 
 endmodule
