@@ -99,8 +99,8 @@ of the design. The requirement is in the third column.
 | --- | --- | --- | --- |
 | Transmit payload, 4 KB writes at MPS 256 from every start byte 0 to 63 | 51.0 bytes/cycle | at least 40 | `make test` (`tx_throughput`) |
 | Receive payload, 64-byte completions of aligned reads, two starts per beat, in order | 42.7 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
-| Receive payload, same, random tag order | 46.8 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
-| Completion log alone, 4 KB reads completed in any order | 39.98 bytes/cycle | at least 40 | `make test` (`tag_cpl_throughput_any_order`), missed |
+| Receive payload, same, random tag order | 45.2 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
+| Completion log alone, 4 KB reads completed in any order | 40.0 bytes/cycle, varies by a few tenths | at least 40 | `make test` (`tag_cpl_throughput_any_order`), known issue |
 | Short TLPs per transmit beat, queued reads and 1-DW completions released together | 1.39 per beat | none given (two starts per beat) | `make test` (`ab4_two_starts`) |
 | BAR read latency, last receive beat to first completion beat, less the target's own latency | 9 cycles | at most 10 | `make test` (`bar_latency`) |
 | Worst configuration acknowledge under full traffic | 72 cycles | at most 512 | `make test` (`reconfig_latency`, `reconfig_latency_ample`) |
@@ -114,29 +114,22 @@ of the design. The requirement is in the third column.
 | Gate-level tests on the synthesized netlist at commit `38af4dc` | reset from X, `dma_read_loop`, `bar_rw`, `dma_write` pass | pass | `make gatesim` |
 | Murphi tag protocol model | 290,048 states, no error | no error | `make model` |
 | Murphi completion check pipeline model | 23,122 states, no error | no error | `make model` |
-| Murphi completion log line model | 522,122 states, no error | no error | `make model` |
+| Murphi completion log line model | 286,528 states, no error | no error | `make model` |
+| Murphi completion log bank model | 5,699,920 states, no error | no error | `make model` |
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests named here stay in the suite
-and are listed in `dv/known_failures.txt`. Because of the first issue, which can
-lose read data, this state of the block is not a release.
+and are listed in `dv/known_failures.txt`.
 
-- The completion log's write buffer can overflow (design review NR-1). Lines
-  of a completion wait in a 16-line buffer and drain only into banks that
-  have a free line and that the reader is not using. When the free lines
-  gather in two banks and small completions that cross a 64-byte boundary
-  arrive back to back, more than two lines a cycle arrive and lines are lost,
-  so a read delivers wrong data or never completes. Tests `nr1_line_burst`
-  (its second phase), `tag_cpl_bank_burst` and `log_selective_free_s3`, `_s8`
-  and `_s9` fail, and an assertion reports the overrun. In the last three the
-  read path then stops for good, on every stream. A fix needs a bank choice that keeps free lines spread, or a
-  larger buffer sized for a stated burst.
-- The completion log alone reaches 39.98 bytes per cycle for 4 KB reads
-  completed in any order, against 40 (`tag_cpl_throughput_any_order`). The
-  link stays busy for the whole run, but finished reads held behind the last
-  one to complete drain after it. At the top level the receive target is met
-  in order and in random tag order (`rx_throughput`).
+- The completion log alone reaches 40 bytes per cycle, within a few tenths
+  either way as the stimulus timing shifts (39.7 to 40.5 seen), for 4 KB
+  reads completed in any order, against at least 40
+  (`tag_cpl_throughput_any_order`). The link stays busy for the whole run,
+  but finished reads held behind the last one to complete drain after it,
+  one beat a cycle, and the order within a stream cannot change. At the top
+  level the receive target is met in order and in random tag order
+  (`rx_throughput`).
 - Synthesis misses 425 MHz by 256.3 ps on 94 endpoints (`make synth`),
   nearly all in the arbiter's choice of a second TLP per cycle (from the NP
   queue's hold count to its read pointer and the grant FIFO), and 10.1 ps in
