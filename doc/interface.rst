@@ -519,11 +519,12 @@ application has read out only the reads whose lines lay in two banks. A
 read held by the rule is granted once enough lines are read out, so the
 read-data ready must not wait for a grant.
 
-With the rule every line of an ended completion is written to a bank within
-the next cycle, or behind at most the other lines that ended with it. The
-16-line write buffer then holds at most 11 lines: a 512-byte completion of
-nine lines ending in lane 0 together with a two-line completion in lane 1.
-No line is lost and the receive side never needs to stall.
+With the rule the drain takes every line of an ended completion, up to four
+a cycle, in every cycle, and lines never arrive faster than that. The most
+lines that end in one cycle are those of a 512-byte completion (nine lines)
+ending in lane 0 with a two-line completion in lane 1, so by this count the
+16-line write buffer holds at most 11. No line is lost and the receive side
+never needs to stall.
 
 Errors
 ------
