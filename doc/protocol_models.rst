@@ -214,7 +214,10 @@ states and about four minutes, over the limit of the target.
 Results
 -------
 
-Measured with rumur 2025.02.02 on eight threads.
+Measured with rumur 2025.02.02 on eight threads. The rows of the line and
+bank models were measured by ``make model`` with ``--threads 4`` added to
+the flags, on a shared machine under load. The bank model alone took 116 s
+on a quieter machine, so it stays within the limit with some margin.
 
 .. list-table::
    :header-rows: 1
@@ -237,12 +240,12 @@ Measured with rumur 2025.02.02 on eight threads.
    * - ``hnt_cpl_lines``
      - 286,528
      - 1,117,070
-     - 22 s
+     - 28 s
      - no error, no deadlock
    * - ``hnt_cpl_banks``
      - 5,699,920
      - 9,032,610
-     - 116 s
+     - 222 s
      - no error, no deadlock
 
 Counterexamples and directed tests
