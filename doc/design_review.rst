@@ -233,7 +233,7 @@ design.
      - high
      - A read is granted only while the lines of granted reads not yet in a
        bank fit the largest count m with ``sum_b min(f_b, k) >= min(4k, m)``
-       for every k, taken from per-bank free counts in a three-stage
+       for every k, taken from per-bank free counts in a four-stage
        pipeline. The drain takes the banks with the most free lines first
        and no longer waits for the reader, and a line of a failed or ended
        read takes no bank. The drain then places every ready line, up to four
