@@ -238,8 +238,8 @@ design.
        and no longer waits for the reader, and a line of a failed or ended
        read takes no bank. The drain then places every ready line, up to four
        a cycle, each cycle.
-     - Top tests ``nr1_line_burst`` and ``rx_throughput``. Unit tests
-       ``tag_cpl_bank_burst``, ``tag_cpl_bank_rule`` (free lines in two
+     - Top tests ``nr1_line_burst``, ``log_selective_free_s3``, ``_s8`` and
+       ``_s9``, and ``rx_throughput``. Unit tests ``tag_cpl_bank_burst``, ``tag_cpl_bank_rule`` (free lines in two
        banks, then two-line reads two a beat) and ``tag_cpl_random_lines``.
        Bank model ``hnt_cpl_banks`` (``make model``).
    * - NR-2
