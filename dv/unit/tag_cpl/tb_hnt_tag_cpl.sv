@@ -926,6 +926,25 @@ module tb_hnt_tag_cpl;
     return sizes[$urandom_range(4)];
   endfunction
 
+  // A read whose completions the test sends itself, once it is sent, split
+  // at 64 bytes
+  task automatic answered_read(longint addr, int len, int stream, bit ro, bit fail, output tlp_c t,
+                               ref cpl_c parts[$]);
+    add_request(addr, len, stream, 512, ro);
+    t      = last_req();
+    t.lost = 1'b1;
+    t.fail = fail;
+    wait_sent(t);
+    parts.delete();
+    split_tlp(t, 64, 1, parts);
+  endtask
+
+  task automatic send_parts(ref cpl_c parts[$]);
+    foreach (parts[i]) begin
+      link_q.push_back(parts[i]);
+    end
+  endtask
+
   // DR-1: completions of one tag that meet in one beat
   task automatic test_dr1();
     tlp_c t;
@@ -935,37 +954,17 @@ module tb_hnt_tag_cpl;
     random_order = 1'b0;
 
     // four 64-byte completions of a 256-byte read, back to back
-    add_request(64'h1000, 256, 0, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    answered_read(64'h1000, 256, 0, 1'b0, 1'b0, t, parts);
+    send_parts(parts);
     wait_drained(2000);
 
     // an 8-byte read at 0x3C as two 1-DW completions in one beat
-    add_request(64'h2003c, 8, 1, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    answered_read(64'h2003c, 8, 1, 1'b0, 1'b0, t, parts);
+    send_parts(parts);
     wait_drained(2000);
 
     // a nullified first part with the second part in the same beat
-    add_request(64'h3013c, 8, 2, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h3013c, 8, 2, 1'b0, 1'b1, t, parts);
     nullified         = make_cpl(t, t.addr, 4, 8);
     nullified.nullify = 1'b1;
     link_q.push_back(nullified);
@@ -976,45 +975,24 @@ module tb_hnt_tag_cpl;
     wait_drained(2000);
 
     // a nullified first part sent again in the same beat
-    add_request(64'h4023c, 8, 3, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h4023c, 8, 3, 1'b0, 1'b0, t, parts);
     nullified         = make_cpl(t, t.addr, 4, 8);
     nullified.nullify = 1'b1;
     link_q.push_back(nullified);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    send_parts(parts);
     wait_drained(2000);
 
     // a nullified first part of four, then all four back to back
-    add_request(64'h5000, 256, 0, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h5000, 256, 0, 1'b0, 1'b0, t, parts);
     nullified         = make_cpl(t, t.addr, 64, 256);
     nullified.nullify = 1'b1;
     link_q.push_back(nullified);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    send_parts(parts);
     wait_drained(2000);
 
     // an unaligned 256-byte read at RCB 64, five parts back to back
-    add_request(64'h6014, 256, 1, 512, 1'b1);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    answered_read(64'h6014, 256, 1, 1'b1, 1'b0, t, parts);
+    send_parts(parts);
     wait_drained(2000);
 
     // a part of another read between two parts of one read, so the second
@@ -1624,13 +1602,7 @@ module tb_hnt_tag_cpl;
     wait_drained(2000);
 
     // poisoned first part, the second part is dropped silently
-    add_request(64'h1_2000, 128, 2, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h1_2000, 128, 2, 1'b0, 1'b1, t, parts);
     parts[0].hdr.ep = 1'b1;
     link_q.push_back(expect_event(parts[0], ErrPoisoned));
     link_q.push_back(parts[1]);
@@ -1638,13 +1610,7 @@ module tb_hnt_tag_cpl;
 
     // header mismatches fail the read with an Unexpected Completion
     for (int kind = 0; kind < 6; kind++) begin
-      add_request(64'h1_3000 + 256 * kind, 128, 3, 512, 1'b0);
-      t      = last_req();
-      t.lost = 1'b1;
-      t.fail = 1'b1;
-      wait_sent(t);
-      parts.delete();
-      split_tlp(t, 64, 1, parts);
+      answered_read(64'h1_3000 + 256 * kind, 128, 3, 1'b0, 1'b1, t, parts);
       c = parts[kind%2];
       unique case (kind)
         0: c.hdr.requester_id = t.rid + 1'b1;
@@ -1702,13 +1668,7 @@ module tb_hnt_tag_cpl;
     end
 
     // malformed first part in lane 0 with the second part in lane 1
-    add_request(64'h1_603c, 8, 1, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h1_603c, 8, 1, 1'b0, 1'b1, t, parts);
     parts[0].malformed = 1'b1;
     link_q.push_back(parts[0]);
     link_q.push_back(parts[1]);
@@ -1716,12 +1676,7 @@ module tb_hnt_tag_cpl;
 
     // an extra completion for a read that has all its data
     ready_pct = 0;
-    add_request(64'h1_7000, 64, 2, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h1_7000, 64, 2, 1'b0, 1'b0, t, parts);
     link_q.push_back(parts[0]);
     c = make_cpl(t, t.addr, 64, 64);
     c.final_part = 1'b0;
@@ -1957,13 +1912,7 @@ module tb_hnt_tag_cpl;
     add_request(64'h2_0000, 256, 0, 512, 1'b0);
     slow      = last_req();
     slow.lost = 1'b1;
-    add_request(64'h2_1000, 128, 0, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h2_1000, 128, 0, 1'b0, 1'b1, t, parts);
     link_q.push_back(parts[0]);
     link_q.push_back(make_status_cpl(t, CplCa));
     add_request(64'h2_2010, 100, 0, 512, 1'b0);
@@ -1982,9 +1931,7 @@ module tb_hnt_tag_cpl;
     wait_cycles(300);
     parts.delete();
     split_tlp(slow, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    send_parts(parts);
     wait_drained(5000);
 
     // a 64 KB placeholder of 1,025 beats is granted while every line is reserved
