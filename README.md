@@ -128,9 +128,9 @@ lose read data, this state of the block is not a release.
   gather in two banks and small completions that cross a 64-byte boundary
   arrive back to back, more than two lines a cycle arrive and lines are lost,
   so a read delivers wrong data or never completes. Tests `nr1_line_burst`
-  (its second phase), `tag_cpl_bank_burst` and `log_selective_free_s3`, `_s8`
-  and `_s9` fail, and an assertion reports the overrun. In the last three the
-  read path then stops for good, on every stream. A fix needs a bank choice that keeps free lines spread, or a
+  (its second phase), `tag_cpl_bank_burst` and `log_selective_free_s3`, `_s8`,
+  `_s9` and `_s46` fail, and an assertion reports the overrun. In the last four
+  the read path then stops for good, on every stream. A fix needs a bank choice that keeps free lines spread, or a
   larger buffer sized for a stated burst.
 - The completion log alone reaches 39.98 bytes per cycle for 4 KB reads
   completed in any order, against 40 (`tag_cpl_throughput_any_order`). The
