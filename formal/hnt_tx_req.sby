@@ -32,10 +32,12 @@ hnt_tx_req.files.f
 ../rtl/tx/hnt_tx_req_pkg.sv
 ../rtl/common/hnt_fifo.sv
 ../rtl/tx/hnt_tx_req_align.sv
+../rtl/tx/hnt_tx_req_split.sv
 ../rtl/tx/hnt_tx_req_wr.sv
 ../rtl/tx/hnt_tx_req_rd.sv
 ../rtl/tx/hnt_tx_req.sv
 ../rtl/ctl/hnt_msg_err.sv
 hnt_tx_stream_props.sv
+hnt_tx_req_env_fv.sv
 hnt_tx_req_fv.sv
 hnt_tx_req_order_fv.sv
