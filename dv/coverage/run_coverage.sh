@@ -12,6 +12,8 @@ here=$(cd "$(dirname "$0")" && pwd)
 jobs=${JOBS:-$(nproc)}
 export VERILATOR=${VERILATOR:-verilator}
 export TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+export TOP_OPT=${TOP_OPT:--O0}
+export UNIT_OPT=${UNIT_OPT:--O1}
 
 for tool in "$VERILATOR" verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
@@ -22,6 +24,7 @@ mkdir -p "$outdir/dat" "$outdir/log"
 export OUTDIR=$outdir
 tests=$outdir/tests.txt
 cat "${lists[@]}" | grep -v -E '^\s*(#|$)' >"$tests"
+started=$SECONDS
 
 # BUILD ONE MODEL PER TESTBENCH TOP
 build_one() {
@@ -30,35 +33,36 @@ build_one() {
   local mdir="$OUTDIR/$key"
   local extra=()
   local threads=2
+  local opt=$UNIT_OPT
+  local start=$SECONDS
+  # The top-level testbench stays at -O0. It runs every test from one
+  # coroutine of some 200,000 lines of C++, which takes the compiler minutes
+  # even without optimization.
   if [ "$top" = "$COVER_TOP" ]; then
     extra=("$COVER_POINTS")
+    opt=$TOP_OPT
   fi
   rm -f "$mdir/V$top"
-  # Build without C++ optimization. The testbench tasks are inlined into coroutines of
-  # a hundred thousand lines, which take the compiler minutes each at the default level.
+  # The control file keeps coverage counters out of the testbench code, which
+  # the report ignores. Inlined testbench tasks would otherwise carry a copy of
+  # their counters at every call and swell the top-level model.
   if "$VERILATOR" --binary --timing --assert --coverage-line --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" -j "$threads" -Mdir "$mdir" -F "$filelist" "${extra[@]}" --top-module "$top" \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" -j "$threads" -Mdir "$mdir" \
+    "$CONTROL" -F "$filelist" "${extra[@]}" --top-module "$top" \
     >"$OUTDIR/log/build_$key.log" 2>&1; then
-    echo "built $key"
+    echo "built $key in $((SECONDS - start)) s"
   else
-    echo "BUILD FAILED $key"
+    echo "BUILD FAILED $key after $((SECONDS - start)) s"
     grep -E '^%Error' "$OUTDIR/log/build_$key.log" | head -n 20 | sed 's/^/    /'
   fi
 }
 export -f build_one
 export COVER_POINTS=$here/hnt_cover_points.sv
 export COVER_TOP=hnt_tb
+export CONTROL=$here/coverage.vlt
 
-# Models are built two threads each, as many at once as JOBS allows. The
-# top-level testbench is built first, because it alone sets the build time.
-awk '{print $4, $2}' "$tests" | sort -u | awk -v top="$COVER_TOP" '{ print ($2 == top ? 0 : 1), $0 }' |
-  sort -k1,1n -s | cut -d ' ' -f 2- >"$outdir/models.txt"
-build_jobs=$((jobs / 2))
-[ "$build_jobs" -ge 1 ] || build_jobs=1
-xargs -P "$build_jobs" -L 1 bash -c 'build_one "$@"' _ <"$outdir/models.txt"
-
-# RUN EVERY TEST
+# RUN ONE TEST
 run_one() {
   local name=$1 top=$2 dut=$3 filelist=$4 seed=$5
   shift 5
@@ -82,7 +86,29 @@ run_one() {
 }
 export -f run_one
 
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$tests"
+# SCHEDULE
+# The top-level model takes longest to build, so it starts first on two
+# threads. The unit models are built and their tests run on the other cores
+# meanwhile, and the top-level tests follow once their model is ready.
+awk '{print $4, $2}' "$tests" | sort -u >"$outdir/models.txt"
+side_jobs=$((jobs - 2))
+[ "$side_jobs" -ge 1 ] || side_jobs=1
+build_jobs=$((side_jobs / 2))
+[ "$build_jobs" -ge 1 ] || build_jobs=1
+
+top_line=$(awk -v top="$COVER_TOP" '$2 == top' "$outdir/models.txt")
+top_pid=""
+if [ -n "$top_line" ]; then
+  build_one $top_line &
+  top_pid=$!
+fi
+awk -v top="$COVER_TOP" '$2 != top' "$outdir/models.txt" |
+  xargs -P "$build_jobs" -L 1 bash -c 'build_one "$@"' _
+awk -v top="$COVER_TOP" '$2 != top' "$tests" | xargs -P "$side_jobs" -L 1 bash -c 'run_one "$@"' _
+echo "unit tests done at $((SECONDS - started)) s"
+[ -z "$top_pid" ] || wait "$top_pid"
+awk -v top="$COVER_TOP" '$2 == top' "$tests" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+echo "top-level tests done at $((SECONDS - started)) s"
 
 # VERDICTS
 passed=()
@@ -120,5 +146,6 @@ verilator_coverage --annotate "$outdir/annotated" --annotate-min 1 "$outdir/merg
 python3 "$here/coverage_report.py" --data "$outdir/merged.dat" --exclusions "$exclusions" \
   --cover-source "$here/hnt_cover_points.sv" --rtl-list rtl/hnt_top.f --out "$outdir/report.txt"
 report_rc=$?
+echo "coverage took $((SECONDS - started)) s"
 
 [ "$report_rc" -eq 0 ] && [ "$failed" -eq 0 ]
