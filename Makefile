@@ -19,11 +19,33 @@ include tools/gatesim.mk
 -include dv/vectors/vectors.mk
 -include dv/regress/regress.mk
 
-.PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
+.PHONY: all ci ci-checks ci-coverage lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
 
 all: ci
 
-ci: lint elab formal mutants test
+# CONTINUOUS INTEGRATION
+# Coverage runs beside the other targets, because the build of its top-level
+# model is the longest single step. It gets CI_COVERAGE_JOBS cores, and the
+# other targets run one after another with the full JOBS each.
+CI_COVERAGE_JOBS ?= 4
+CI_TARGETS := lint elab formal mutants test
+
+ci:
+	$(MAKE) --no-print-directory -j 2 --output-sync=recurse ci-coverage ci-checks
+
+ci-checks:
+	@for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  echo "ci: $$target took $$(( $$(date +%s) - start )) s"; \
+	done
+
+ci-coverage:
+	@start=$$(date +%s); \
+	JOBS=$(CI_COVERAGE_JOBS) $(MAKE) --no-print-directory coverage; \
+	status=$$?; \
+	echo "ci: coverage took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # LINT
 lint:
