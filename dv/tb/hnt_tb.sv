@@ -2978,6 +2978,12 @@ module hnt_tb;
     rm.n_misc++;
   endfunction
 
+  // Test dispatch handshake
+  bit test_go = 1'b0;
+  bit test_done = 1'b0;
+  int unsigned test_misses = 0;
+  string test_randstate;
+
   initial begin
     int lat;
     cycle = 0;
@@ -3023,6 +3029,33 @@ module hnt_tb;
     rm.cfg_force(cfg_base);
     repeat (10) @(posedge clk);
 
+    // The tests are started from the initial blocks below, so that the
+    // simulator builds each group as a routine of its own. The test takes
+    // over this block's random state, so that a seed gives the same stimulus.
+    test_randstate = process::self().get_randstate();
+    test_go = 1'b1;
+    wait (test_done);
+
+    final_memory_check();
+    rm.final_check();
+    $display("SUMMARY test %s cycles %0d: write TLPs %0d, read TLPs %0d, read beats %0d, write dones %0d, target requests %0d, completions %0d, messages %0d, headers %0d, other %0d; tolerated in reset windows %0d",
+             test_name, cycle, rm.n_wr_tlps, rm.n_rd_tlps, rm.n_rd_beats, rm.n_wr_done, rm.n_tgt,
+             rm.n_cpl, rm.n_msg, rm.n_hdr, rm.n_misc, rm.tolerated);
+    $display("SUMMARY %0d checked (minimum %0d), %0d model errors, %0d testbench errors",
+             rm.checked(), min_checks, rm.errors, tb_errors);
+    if (rm.checked() < min_checks) $error("too few transactions checked");
+    if (rm.errors == 0 && tb_errors == 0 && rm.checked() >= min_checks) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // TEST DISPATCH
+  // Every group sees the test name and exactly one of them runs it.
+  initial begin
+    bit handled;
+    handled = 1'b1;
+    wait (test_go);
+    process::self().set_randstate(test_randstate);
     case (test_name)
       "hdr_vectors": test_hdr_vectors();
       "dma_read_loop": test_dma_read_loop();
@@ -3037,6 +3070,18 @@ module hnt_tb;
       "bme_abort": test_bme_abort();
       "bme_low_write": test_bme_low_write();
       "rx_digest": test_rx_digest();
+      default: handled = 1'b0;
+    endcase
+    if (handled) test_done = 1'b1;
+    else test_misses++;
+  end
+
+  initial begin
+    bit handled;
+    handled = 1'b1;
+    wait (test_go);
+    process::self().set_randstate(test_randstate);
+    case (test_name)
       "msg_order": test_msg_order();
       "dma_write": test_dma_write();
       "bar_rw": test_bar_rw();
@@ -3052,27 +3097,52 @@ module hnt_tb;
       "log_tiny_cross", "log_selective_free", "log_random_mix", "log_random_mix_long",
           "log_full_rate_edge":
       run_log_test(test_name);
-      default: begin
-        bit handled;
-        run_directed_test(test_name, handled);
-        if (!handled) run_review_test(test_name, handled);
-        if (!handled) run_review2_test(test_name, handled);
-        if (!handled) run_tx_test(test_name, handled);
-        if (!handled) tb_fail($sformatf("unknown test %s", test_name));
-      end
+      default: handled = 1'b0;
     endcase
+    if (handled) test_done = 1'b1;
+    else test_misses++;
+  end
 
-    final_memory_check();
-    rm.final_check();
-    $display("SUMMARY test %s cycles %0d: write TLPs %0d, read TLPs %0d, read beats %0d, write dones %0d, target requests %0d, completions %0d, messages %0d, headers %0d, other %0d; tolerated in reset windows %0d",
-             test_name, cycle, rm.n_wr_tlps, rm.n_rd_tlps, rm.n_rd_beats, rm.n_wr_done, rm.n_tgt,
-             rm.n_cpl, rm.n_msg, rm.n_hdr, rm.n_misc, rm.tolerated);
-    $display("SUMMARY %0d checked (minimum %0d), %0d model errors, %0d testbench errors",
-             rm.checked(), min_checks, rm.errors, tb_errors);
-    if (rm.checked() < min_checks) $error("too few transactions checked");
-    if (rm.errors == 0 && tb_errors == 0 && rm.checked() >= min_checks) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+  initial begin
+    bit handled;
+    wait (test_go);
+    process::self().set_randstate(test_randstate);
+    run_directed_test(test_name, handled);
+    if (handled) test_done = 1'b1;
+    else test_misses++;
+  end
+
+  initial begin
+    bit handled;
+    wait (test_go);
+    process::self().set_randstate(test_randstate);
+    run_review_test(test_name, handled);
+    if (handled) test_done = 1'b1;
+    else test_misses++;
+  end
+
+  initial begin
+    bit handled;
+    wait (test_go);
+    process::self().set_randstate(test_randstate);
+    run_review2_test(test_name, handled);
+    if (handled) test_done = 1'b1;
+    else test_misses++;
+  end
+
+  initial begin
+    bit handled;
+    wait (test_go);
+    process::self().set_randstate(test_randstate);
+    run_tx_test(test_name, handled);
+    if (handled) test_done = 1'b1;
+    else test_misses++;
+  end
+
+  initial begin
+    wait (test_misses == 6);
+    tb_fail($sformatf("unknown test %s", test_name));
+    test_done = 1'b1;
   end
 
   // DIRECTED DESIGN-REVIEW TESTS
