@@ -26,14 +26,19 @@ TEST_LISTS += $(wildcard dv/tests/log.txt)
 all: ci
 
 # CONTINUOUS INTEGRATION
-# Coverage runs beside the other targets, because the build of its top-level
-# model is the longest single step. It gets CI_COVERAGE_JOBS cores, and the
-# other targets run one after another with the full JOBS each.
+# The targets run one after another and each prints its time. With
+# CI_COVERAGE=1, coverage runs beside them on CI_COVERAGE_JOBS cores, because
+# the build of its top-level model is the longest single step.
+CI_COVERAGE ?= 0
 CI_COVERAGE_JOBS ?= 4
 CI_TARGETS := lint elab formal mutants test
 
+ifeq ($(CI_COVERAGE),1)
 ci:
 	$(MAKE) --no-print-directory -j 2 --output-sync=recurse ci-coverage ci-checks
+else
+ci: ci-checks
+endif
 
 ci-checks:
 	@for target in $(CI_TARGETS); do \
