@@ -13,7 +13,7 @@ jobs=${JOBS:-$(nproc)}
 export VERILATOR=${VERILATOR:-verilator}
 export TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 export TOP_OPT=${TOP_OPT:--O0}
-export UNIT_OPT=${UNIT_OPT:--O1}
+export UNIT_OPT=${UNIT_OPT:--O0}
 
 for tool in "$VERILATOR" verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
@@ -35,9 +35,9 @@ build_one() {
   local threads=2
   local opt=$UNIT_OPT
   local start=$SECONDS
-  # The top-level testbench stays at -O0. It runs every test from one
-  # coroutine of some 200,000 lines of C++, which takes the compiler minutes
-  # even without optimization.
+  # Every model is compiled at -O0 unless asked. At -O1 the unit tests of
+  # the append unit ran six times faster for the same build time, but the
+  # receive credit testbench took the compiler over five minutes.
   if [ "$top" = "$COVER_TOP" ]; then
     extra=("$COVER_POINTS")
     opt=$TOP_OPT
