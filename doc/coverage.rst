@@ -14,17 +14,25 @@ Flow
 
 * Each testbench top is built once into ``build/coverage/<top>/`` with
   ``--binary --timing --assert --coverage-line --coverage-user`` and
-  ``--x-assign unique --x-initial unique``, and compiled at ``-O0`` (see
-  the last section). Each build uses two compiler jobs, and ``JOBS / 2``
-  builds run at once, the top-level testbench first. Tests then run
-  ``JOBS`` at a time.
+  ``--x-assign unique --x-initial unique``. The control file
+  ``dv/coverage/coverage.vlt`` is read first and turns the counters off in
+  the testbench and checker files (``*/tb/*``, ``*tb_hnt_*``,
+  ``*/formal/*``). The report counts only ``rtl/``, and the counters in
+  inlined testbench tasks only made the models larger.
+* Every model is compiled at ``-O0``. ``TOP_OPT`` and ``UNIT_OPT`` change the
+  level of the top-level and unit models. Each build uses two compiler jobs.
+* The top-level model is started first, because it takes longest. While it
+  builds, the unit models are built ``(JOBS - 2) / 2`` at a time and their
+  tests run ``JOBS - 2`` at a time. The top-level tests then run ``JOBS`` at
+  a time.
 * Each test runs with ``+verilator+seed+N`` for its seed and
   ``+verilator+rand+reset+2``, so every register starts from a random value.
   Verilator draws its own random sequence, so a seed does not replay the
   simulator's stimulus, and the coverage runs add stimulus of their own.
 * A test passes when it exits cleanly and its last line is ``TEST PASSED``.
   Only passing tests are merged. A failing test in the known-issues list is
-  reported and skipped, and any other failure fails the target.
+  reported and skipped, and any other failure fails the target. A model that
+  fails to build fails every test that needs it.
 * ``dv/coverage/coverage_report.py`` reads the merged data, applies the
   exclusions and prints a table per unit, the cover points and the least
   covered files. The full list of missed lines and branches is written to
@@ -71,6 +79,77 @@ the files, the selector and the reason.
 
 The macro simulation models of ``rtl/macros/`` are not in the default file
 list and are not measured. They stand for the PDK's RAM macros.
+
+Run time
+--------
+
+The machine is shared, so every wall time below is given with the load
+average (``uptime``) at the time, and CPU seconds are given where we had
+them. All figures were taken on the 8-core build machine.
+
+Before the changes of this section, ``make coverage`` spent most of its
+time on the top-level model. The testbench started every test from one
+``initial`` block, and Verilator inlines every task into its caller, so the
+model held one C++ coroutine of 218,656 lines (an 18 MB file). We measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before
+     - After
+   * - Verilation of ``hnt_tb``
+     - 195 CPU s (14.3 min wall at load 46)
+     - 20 CPU s (1.8 min wall at load 50)
+   * - Largest routine of ``hnt_tb``
+     - 218,656 lines, 16.4 MB file
+     - 113,714 lines (the directed and error tests)
+   * - Build of ``hnt_tb`` at ``-O0``
+     - not finished after 223 CPU s on its largest file alone
+     - 287 CPU s for the whole model, before the log and transmit tests
+       were added (11.5 min wall at load 50 to 60, four compiler jobs)
+
+We changed three things:
+
+* The top-level testbench now starts its tests from six ``initial`` blocks,
+  two for the tests of ``hnt_tb.sv`` and one for each group of included
+  tests. The setup block hands its random state to the test, so that a seed
+  draws the same numbers as before. All 92 top-level tests were run in the
+  simulator after the change, and exactly the five in the known-issues list
+  failed. For ten of twelve sampled tests the summary line was the same as
+  before. The two ``log_tiny_cross`` seeds ran 27 cycles fewer and 19
+  cycles more, and passed both times. We did not find the cause. A likely
+  one is the order in which processes wake at one clock edge.
+* Testbench code carries no coverage counters. On ``append_random_1`` the
+  RTL points and their hits were the same with and without the counters.
+* Unit builds and tests fill the other cores while the top-level model
+  builds.
+
+Three more ideas did not work. Unit models at ``-O1`` gave the same
+coverage data and ran ``append_random_1`` in 1.6 CPU s instead of 10.6, for
+a build of 23.7 CPU s instead of 22.5, but the unit testbench of ``hnt_rx_fc`` then took the compiler
+over 390 CPU s on one file, against a 161 s wall-clock build at ``-O0`` (load 35), so
+``-O0`` stays the default. Verilator 5.052 refuses ``no_inline`` for tasks
+in a control file, and the ``no_inline_task`` comment fails because the tasks
+use module variables. With clang 14 the largest file needed over 11 GB of
+memory at ``-O0``.
+
+Coverage and CI
+~~~~~~~~~~~~~~~
+
+``make ci`` still runs ``lint``, ``elab``, ``formal``, ``mutants`` and
+``test`` one after another and prints the time of each. ``make ci
+CI_COVERAGE=1`` also runs ``make coverage`` beside them on
+``CI_COVERAGE_JOBS`` cores (4 by default).
+
+We measured ``CI_COVERAGE=1`` on a clean clone before the testbench change,
+with an empty ``HOME``. The load average was 35 at the start and 46 on
+average, and the CI processes had 0.7 of a core on average. After 32 minutes
+``lint`` and ``elab`` had passed within the first minute, seven of the twelve
+proof tasks of ``formal`` had reached their own 780 s time-out and failed
+the target, and the coverage lane was still compiling models. We stopped the
+run there. Coverage therefore stays out of the default ``make ci`` and runs
+as ``make coverage`` on the release commit, with the result below.
 
 Results
 -------
@@ -269,9 +348,14 @@ Known gaps
   failures of the first run were testbench faults (a stale class handle, an
   expectation ahead of its RTL, a monitor that dropped a TLP finished at link
   down) or were not reproduced, and are gone.
-* ``make coverage`` is not part of ``make ci``. Its measured 24 minutes alone
-  are more than the 15 minutes that CI aims at. Builds use ``-O0`` because
-  the testbench tasks are inlined into one coroutine per ``initial`` block
-  (one file of 16 MB of C++ for the top-level testbench).
+* ``make coverage`` is not part of the default ``make ci``. We could not
+  show that CI with coverage fits in 15 minutes, because every run we made
+  shared the machine at a load average of 35 to 80 (see the previous
+  section). It runs as ``make coverage`` on the release commit instead, or
+  in CI with ``CI_COVERAGE=1``.
+* The top-level model is still built at ``-O0``. We did not measure
+  ``-O1`` on it.
+* ``-O1`` was measured on two unit testbenches only. A level per model
+  might pay off, and was not tried.
 * Line coverage does not see continuous assignments, so logic written as
   ``assign`` is judged only through the branches of its ``?:`` operators.
