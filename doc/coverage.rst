@@ -154,15 +154,20 @@ as ``make coverage`` on the release commit, with the result below.
 Results
 -------
 
-``make coverage`` was run with ``JOBS=4`` at commit ``f719bfd``. It took
-24 minutes of wall time on 8 cores that also ran CI and a layout, so the time
-is an upper bound. The build of the top-level testbench took most of it, and
-the target passed.
+``make coverage`` was run with ``JOBS=4`` on a clean clone of commit
+``1b31fff``. Since then only the port declarations of the top-level
+testbench have moved into an include file, and no RTL has changed. It passed in 22 min 8 s of wall time and 1,801 CPU s. The
+load average was 51 at the start and 21 at the end (34 on average), and the
+run had 1.1 cores on average, so the time is an upper bound. The top-level
+model was built in 761 s, the unit tests were done at 1,084 s and the
+top-level tests at 1,323 s.
 
-It merged all 163 passing tests. The two others (``nr1_line_burst`` and
-``tag_cpl_bank_burst``) fail in the simulator too, are in the known-issues
-list, and were reported and left out of the merge. No test fails under
-Verilator alone. Lines and branches are those left after the exclusions.
+It merged 177 passing tests. The three others (``tag_cpl_bank_burst``,
+``nr1_line_burst`` and ``tx_link_down_flr``) are in the known-issues list,
+and were reported and left out of the merge. No test failed under Verilator
+alone. The three ``log_selective_free`` seeds of the known-issues list passed
+under Verilator and were merged. Lines and branches are those left after
+the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -175,8 +180,8 @@ Verilator alone. Lines and branches are those left after the exclusions.
    * - ``common``
      - 53 / 53
      - 100.0
-     - 208 / 208
-     - 100.0
+     - 205 / 208
+     - 98.6
    * - ``hnt_append``
      - 56 / 56
      - 100.0
@@ -230,8 +235,8 @@ Verilator alone. Lines and branches are those left after the exclusions.
    * - Total
      - 3,367 / 3,386
      - 99.4
-     - 1,457 / 1,498
-     - 97.3
+     - 1,454 / 1,498
+     - 97.1
 
 The least covered files are these:
 
@@ -273,65 +278,65 @@ clear the counts.
      - Hits
    * - ``rx_two_starts``
      - Two TLPs start in one receive beat.
-     - 1,256
+     - 3,009
    * - ``rx_two_cpl_starts``
      - Two completions start in one receive beat.
-     - 464
+     - 2,049
    * - ``tx_end_then_start``
      - A transmitted TLP ends in lane 0 and the next starts in lane 1.
-     - 11,199
+     - 14,014
    * - ``tx_wait_on_end``
      - ``tx_wait`` holds a beat that ends a TLP.
-     - 22,585
+     - 29,101
    * - ``tx_ur_completion``
      - A UR completion is sent.
-     - 210
+     - 214
    * - ``err_malformed`` to ``err_fc_protocol``
      - Each of the eight bits of ``err_event`` pulses.
-     - 2 to 398 each
+     - 6 to 404 each
    * - ``cfg_mps_change_busy``
      - An MPS change is acknowledged while a DMA write is open.
-     - 11
+     - 37
    * - ``cfg_mrrs_change_busy``
      - An MRRS change is acknowledged while a read is outstanding.
-     - 9
+     - 26
    * - ``cfg_rcb_change_busy``
      - An RCB change is acknowledged while a read is outstanding.
-     - 10
+     - 11
    * - ``cfg_bme_clear_busy``
      - ``bme`` is cleared while DMA traffic is open.
-     - 16
+     - 24
    * - ``flr_busy``
      - FLR is acknowledged while DMA traffic is open.
-     - 16
+     - 17
    * - ``link_down_busy``
      - The link goes down while DMA traffic is open.
-     - 12
+     - 5
    * - ``dma_write_aborted``
      - A write done response has ``aborted`` set.
-     - 129
+     - 262
    * - ``dma_read_error_beat``
      - A read-data beat with ``err`` is taken.
-     - 5,026
+     - 11,497
    * - ``corner_ur_wait``
      - ``tx_wait`` holds a beat that ends a maximum-size write and starts a
        UR completion.
-     - 11
+     - 9
    * - ``corner_mps_512_to_128``
      - MPS is lowered from 512 to 128 bytes while a 4 KB DMA write is open.
-     - 3
+     - 5
    * - ``corner_discard_then_start``
      - A nullified TLP ends in lane 0 of the beat where the next TLP starts.
-     - 638
+     - 869
    * - ``corner_flr_200_tags``
      - FLR is acknowledged with at least 200 reads outstanding.
      - 3
    * - ``corner_msix_behind_cq``
      - A 4-byte DMA write (an MSI-X message) is accepted while a 16-byte write
        (a completion-queue entry) is open.
-     - 820
+     - 805
 
-Hits are those of the run at ``f719bfd``. The five corner cases of the
+Hits are those of the run at ``1b31fff``. The five corner cases of the
 requirements are the ``corner_`` points, and the report prints the hits of
 each. There is no cover point yet for two TLP
 starts in one transmit beat, which the arbiter now sends. The unit tests of
@@ -344,7 +349,7 @@ fails when one is missed, so those goals are covered whenever it passes.
 Known gaps
 ----------
 
-* No test fails under Verilator alone at ``f719bfd``. The sixteen such
+* No test failed under Verilator alone at ``1b31fff``. The sixteen such
   failures of the first run were testbench faults (a stale class handle, an
   expectation ahead of its RTL, a monitor that dropped a TLP finished at link
   down) or were not reproduced, and are gone.
@@ -355,6 +360,11 @@ Known gaps
   in CI with ``CI_COVERAGE=1``.
 * The top-level model is still built at ``-O0``. We did not measure
   ``-O1`` on it.
+* The top-level tests wait until every unit test has run. With ``JOBS=4``
+  the unit models are built one at a time, and in the run at the end of
+  this file the top-level model was ready 323 s before the unit tests were
+  done. Starting the top-level tests as soon as their model is ready would
+  save that time.
 * ``-O1`` was measured on two unit testbenches only. A level per model
   might pay off, and was not tried.
 * Line coverage does not see continuous assignments, so logic written as
