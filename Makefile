@@ -21,11 +21,38 @@ include tools/gatesim.mk
 
 TEST_LISTS += $(wildcard dv/tests/log.txt)
 
-.PHONY: all ci lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
+.PHONY: all ci ci-checks ci-coverage lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
 
 all: ci
 
-ci: lint elab formal mutants test
+# CONTINUOUS INTEGRATION
+# The targets run one after another and each prints its time. With
+# CI_COVERAGE=1, coverage runs beside them on CI_COVERAGE_JOBS cores, because
+# the build of its top-level model is the longest single step.
+CI_COVERAGE ?= 0
+CI_COVERAGE_JOBS ?= 4
+CI_TARGETS := lint elab formal mutants test
+
+ifeq ($(CI_COVERAGE),1)
+ci:
+	$(MAKE) --no-print-directory -j 2 --output-sync=recurse ci-coverage ci-checks
+else
+ci: ci-checks
+endif
+
+ci-checks:
+	@for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  echo "ci: $$target took $$(( $$(date +%s) - start )) s"; \
+	done
+
+ci-coverage:
+	@start=$$(date +%s); \
+	JOBS=$(CI_COVERAGE_JOBS) $(MAKE) --no-print-directory coverage; \
+	status=$$?; \
+	echo "ci: coverage took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # LINT
 lint:

@@ -14,17 +14,25 @@ Flow
 
 * Each testbench top is built once into ``build/coverage/<top>/`` with
   ``--binary --timing --assert --coverage-line --coverage-user`` and
-  ``--x-assign unique --x-initial unique``, and compiled at ``-O0`` (see
-  the last section). Each build uses two compiler jobs, and ``JOBS / 2``
-  builds run at once, the top-level testbench first. Tests then run
-  ``JOBS`` at a time.
+  ``--x-assign unique --x-initial unique``. The control file
+  ``dv/coverage/coverage.vlt`` is read first and turns the counters off in
+  the testbench and checker files (``*/tb/*``, ``*tb_hnt_*``,
+  ``*/formal/*``). The report counts only ``rtl/``, and the counters in
+  inlined testbench tasks only made the models larger.
+* Every model is compiled at ``-O0``. ``TOP_OPT`` and ``UNIT_OPT`` change the
+  level of the top-level and unit models. Each build uses two compiler jobs.
+* The top-level model is started first, because it takes longest. While it
+  builds, the unit models are built ``(JOBS - 2) / 2`` at a time and their
+  tests run ``JOBS - 2`` at a time. The top-level tests then run ``JOBS`` at
+  a time.
 * Each test runs with ``+verilator+seed+N`` for its seed and
   ``+verilator+rand+reset+2``, so every register starts from a random value.
   Verilator draws its own random sequence, so a seed does not replay the
   simulator's stimulus, and the coverage runs add stimulus of their own.
 * A test passes when it exits cleanly and its last line is ``TEST PASSED``.
   Only passing tests are merged. A failing test in the known-issues list is
-  reported and skipped, and any other failure fails the target.
+  reported and skipped, and any other failure fails the target. A model that
+  fails to build fails every test that needs it.
 * ``dv/coverage/coverage_report.py`` reads the merged data, applies the
   exclusions and prints a table per unit, the cover points and the least
   covered files. The full list of missed lines and branches is written to
@@ -72,18 +80,94 @@ the files, the selector and the reason.
 The macro simulation models of ``rtl/macros/`` are not in the default file
 list and are not measured. They stand for the PDK's RAM macros.
 
+Run time
+--------
+
+The machine is shared, so every wall time below is given with the load
+average (``uptime``) at the time, and CPU seconds are given where we had
+them. All figures were taken on the 8-core build machine.
+
+Before the changes of this section, ``make coverage`` spent most of its
+time on the top-level model. The testbench started every test from one
+``initial`` block, and Verilator inlines every task into its caller, so the
+model held one C++ coroutine of 218,656 lines (an 18 MB file). We measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before
+     - After
+   * - Verilation of ``hnt_tb``
+     - 195 CPU s (14.3 min wall at load 46)
+     - 20 CPU s (1.8 min wall at load 50)
+   * - Largest routine of ``hnt_tb``
+     - 218,656 lines, 16.4 MB file
+     - 113,714 lines (the directed and error tests)
+   * - Build of ``hnt_tb`` at ``-O0``
+     - not finished after 223 CPU s on its largest file alone
+     - 287 CPU s for the whole model, before the log and transmit tests
+       were added (11.5 min wall at load 50 to 60, four compiler jobs)
+
+We changed three things:
+
+* The top-level testbench now starts its tests from six ``initial`` blocks,
+  two for the tests of ``hnt_tb.sv`` and one for each group of included
+  tests. The setup block hands its random state to the test, so that a seed
+  draws the same numbers as before. All 92 top-level tests were run in the
+  simulator after the change, and exactly the five in the known-issues list
+  failed. For ten of twelve sampled tests the summary line was the same as
+  before. The two ``log_tiny_cross`` seeds ran 27 cycles fewer and 19
+  cycles more, and passed both times. We did not find the cause. A likely
+  one is the order in which processes wake at one clock edge.
+* Testbench code carries no coverage counters. On ``append_random_1`` the
+  RTL points and their hits were the same with and without the counters.
+* Unit builds and tests fill the other cores while the top-level model
+  builds.
+
+Three more ideas did not work. Unit models at ``-O1`` gave the same
+coverage data and ran ``append_random_1`` in 1.6 CPU s instead of 10.6, for
+a build of 23.7 CPU s instead of 22.5, but the unit testbench of ``hnt_rx_fc`` then took the compiler
+over 390 CPU s on one file, against a 161 s wall-clock build at ``-O0`` (load 35), so
+``-O0`` stays the default. Verilator 5.052 refuses ``no_inline`` for tasks
+in a control file, and the ``no_inline_task`` comment fails because the tasks
+use module variables. With clang 14 the largest file needed over 11 GB of
+memory at ``-O0``.
+
+Coverage and CI
+~~~~~~~~~~~~~~~
+
+``make ci`` still runs ``lint``, ``elab``, ``formal``, ``mutants`` and
+``test`` one after another and prints the time of each. ``make ci
+CI_COVERAGE=1`` also runs ``make coverage`` beside them on
+``CI_COVERAGE_JOBS`` cores (4 by default).
+
+We measured ``CI_COVERAGE=1`` on a clean clone before the testbench change,
+with an empty ``HOME``. The load average was 35 at the start and 46 on
+average, and the CI processes had 0.7 of a core on average. After 32 minutes
+``lint`` and ``elab`` had passed within the first minute, seven of the twelve
+proof tasks of ``formal`` had reached their own 780 s time-out and failed
+the target, and the coverage lane was still compiling models. We stopped the
+run there. Coverage therefore stays out of the default ``make ci`` and runs
+as ``make coverage`` on the release commit, with the result below.
+
 Results
 -------
 
-``make coverage`` was run with ``JOBS=4`` at commit ``f719bfd``. It took
-24 minutes of wall time on 8 cores that also ran CI and a layout, so the time
-is an upper bound. The build of the top-level testbench took most of it, and
-the target passed.
+``make coverage`` was run with ``JOBS=4`` on a clean clone of commit
+``1b31fff``. Since then only the port declarations of the top-level
+testbench have moved into an include file, and no RTL has changed. It passed in 22 min 8 s of wall time and 1,801 CPU s. The
+load average was 51 at the start and 21 at the end (34 on average), and the
+run had 1.1 cores on average, so the time is an upper bound. The top-level
+model was built in 761 s, the unit tests were done at 1,084 s and the
+top-level tests at 1,323 s.
 
-It merged all 163 passing tests. The two others (``nr1_line_burst`` and
-``tag_cpl_bank_burst``) fail in the simulator too, are in the known-issues
-list, and were reported and left out of the merge. No test fails under
-Verilator alone. Lines and branches are those left after the exclusions.
+It merged 177 passing tests. The three others (``tag_cpl_bank_burst``,
+``nr1_line_burst`` and ``tx_link_down_flr``) are in the known-issues list,
+and were reported and left out of the merge. No test failed under Verilator
+alone. The three ``log_selective_free`` seeds of the known-issues list passed
+under Verilator and were merged. Lines and branches are those left after
+the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -96,8 +180,8 @@ Verilator alone. Lines and branches are those left after the exclusions.
    * - ``common``
      - 53 / 53
      - 100.0
-     - 208 / 208
-     - 100.0
+     - 205 / 208
+     - 98.6
    * - ``hnt_append``
      - 56 / 56
      - 100.0
@@ -151,8 +235,8 @@ Verilator alone. Lines and branches are those left after the exclusions.
    * - Total
      - 3,367 / 3,386
      - 99.4
-     - 1,457 / 1,498
-     - 97.3
+     - 1,454 / 1,498
+     - 97.1
 
 The least covered files are these:
 
@@ -194,65 +278,65 @@ clear the counts.
      - Hits
    * - ``rx_two_starts``
      - Two TLPs start in one receive beat.
-     - 1,256
+     - 3,009
    * - ``rx_two_cpl_starts``
      - Two completions start in one receive beat.
-     - 464
+     - 2,049
    * - ``tx_end_then_start``
      - A transmitted TLP ends in lane 0 and the next starts in lane 1.
-     - 11,199
+     - 14,014
    * - ``tx_wait_on_end``
      - ``tx_wait`` holds a beat that ends a TLP.
-     - 22,585
+     - 29,101
    * - ``tx_ur_completion``
      - A UR completion is sent.
-     - 210
+     - 214
    * - ``err_malformed`` to ``err_fc_protocol``
      - Each of the eight bits of ``err_event`` pulses.
-     - 2 to 398 each
+     - 6 to 404 each
    * - ``cfg_mps_change_busy``
      - An MPS change is acknowledged while a DMA write is open.
-     - 11
+     - 37
    * - ``cfg_mrrs_change_busy``
      - An MRRS change is acknowledged while a read is outstanding.
-     - 9
+     - 26
    * - ``cfg_rcb_change_busy``
      - An RCB change is acknowledged while a read is outstanding.
-     - 10
+     - 11
    * - ``cfg_bme_clear_busy``
      - ``bme`` is cleared while DMA traffic is open.
-     - 16
+     - 24
    * - ``flr_busy``
      - FLR is acknowledged while DMA traffic is open.
-     - 16
+     - 17
    * - ``link_down_busy``
      - The link goes down while DMA traffic is open.
-     - 12
+     - 5
    * - ``dma_write_aborted``
      - A write done response has ``aborted`` set.
-     - 129
+     - 262
    * - ``dma_read_error_beat``
      - A read-data beat with ``err`` is taken.
-     - 5,026
+     - 11,497
    * - ``corner_ur_wait``
      - ``tx_wait`` holds a beat that ends a maximum-size write and starts a
        UR completion.
-     - 11
+     - 9
    * - ``corner_mps_512_to_128``
      - MPS is lowered from 512 to 128 bytes while a 4 KB DMA write is open.
-     - 3
+     - 5
    * - ``corner_discard_then_start``
      - A nullified TLP ends in lane 0 of the beat where the next TLP starts.
-     - 638
+     - 869
    * - ``corner_flr_200_tags``
      - FLR is acknowledged with at least 200 reads outstanding.
      - 3
    * - ``corner_msix_behind_cq``
      - A 4-byte DMA write (an MSI-X message) is accepted while a 16-byte write
        (a completion-queue entry) is open.
-     - 820
+     - 805
 
-Hits are those of the run at ``f719bfd``. The five corner cases of the
+Hits are those of the run at ``1b31fff``. The five corner cases of the
 requirements are the ``corner_`` points, and the report prints the hits of
 each. There is no cover point yet for two TLP
 starts in one transmit beat, which the arbiter now sends. The unit tests of
@@ -265,13 +349,23 @@ fails when one is missed, so those goals are covered whenever it passes.
 Known gaps
 ----------
 
-* No test fails under Verilator alone at ``f719bfd``. The sixteen such
+* No test failed under Verilator alone at ``1b31fff``. The sixteen such
   failures of the first run were testbench faults (a stale class handle, an
   expectation ahead of its RTL, a monitor that dropped a TLP finished at link
   down) or were not reproduced, and are gone.
-* ``make coverage`` is not part of ``make ci``. Its measured 24 minutes alone
-  are more than the 15 minutes that CI aims at. Builds use ``-O0`` because
-  the testbench tasks are inlined into one coroutine per ``initial`` block
-  (one file of 16 MB of C++ for the top-level testbench).
+* ``make coverage`` is not part of the default ``make ci``. We could not
+  show that CI with coverage fits in 15 minutes, because every run we made
+  shared the machine at a load average of 35 to 80 (see the previous
+  section). It runs as ``make coverage`` on the release commit instead, or
+  in CI with ``CI_COVERAGE=1``.
+* The top-level model is still built at ``-O0``. We did not measure
+  ``-O1`` on it.
+* The top-level tests wait until every unit test has run. With ``JOBS=4``
+  the unit models are built one at a time, and in the run at the end of
+  this file the top-level model was ready 323 s before the unit tests were
+  done. Starting the top-level tests as soon as their model is ready would
+  save that time.
+* ``-O1`` was measured on two unit testbenches only. A level per model
+  might pay off, and was not tried.
 * Line coverage does not see continuous assignments, so logic written as
   ``assign`` is judged only through the branches of its ``?:`` operators.
