@@ -650,6 +650,7 @@ module hnt_tb;
     longint unsigned next;  // next byte address expected
     int unsigned     left;  // bytes still expected
     longint          sent_cycle;
+    longint unsigned seq;  // order of sending to the block
     int unsigned     wr_mark;  // DMA writes done before the target took the request
     bit              first_seen;
     bit              stale;  // open at a function reset, so its completions are optional
@@ -659,6 +660,7 @@ module hnt_tb;
   byte unsigned bar_ref[longint unsigned];  // host view of BAR contents
   logic [31:0] cfg_ref[1024];
   int unsigned host_req_busy;
+  longint unsigned host_seq;
 
   function automatic byte unsigned tgt_pattern(longint unsigned a);
     return host_pattern(a ^ 64'h5A5A_0000_0000_0000);
@@ -957,6 +959,7 @@ module hnt_tb;
     r.expect_bytes.delete();
     lat_rx_eop[tag] = 0;
     lat_tx_sop[tag] = 0;
+    r.seq = host_seq++;
     host_req_busy++;
     bar = bar_of(t.addr, t.four_dw());
     r.status = CplSc;
@@ -1009,6 +1012,7 @@ module hnt_tb;
     r.wr_mark = 0;
     r.first_seen = 0;
     r.expect_bytes.delete();
+    r.seq = host_seq++;
     host_req_busy++;
     e = new();
     e.op = write ? TgtCfgWr : TgtCfgRd;
@@ -1807,6 +1811,7 @@ module hnt_tb;
         r.next = t.byte_addr();
         r.left = t.byte_len();
         r.expect_bytes.delete();
+        r.seq = host_seq++;
         host_req_busy++;
         if (t.kind() == KindMemRd && bar < 0) begin
           r.status = CplUr;
@@ -1885,6 +1890,7 @@ module hnt_tb;
       r.wr_mark = 0;
       r.is_cfg = 0;
       r.status = 3'(cpl_status);
+      r.seq = host_seq++;
       host_req_busy++;
     end
     rx_q.push_back(it);

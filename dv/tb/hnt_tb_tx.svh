@@ -958,24 +958,34 @@
   int unsigned txf_unmatched;  // target requests of no open host request
   int unsigned txf_owed_done;
 
-  // Host request that a target request belongs to, by its fields
+  // Host request that a target request belongs to, by its fields. Requests reach the target
+  // in arrival order, so of two open requests with the same fields the oldest is taken, and
+  // one left open by a function reset only when nothing else fits.
   function automatic int txf_match(hnt_tgt_req_t q);
+    int best;
+    best = -1;
     for (int t = 0; t < 256; t++) begin
       host_req r;
       bit taken;
+      bit fits;
       r = host_reqs[t];
       if (r == null || !r.busy || r.tlp == null) continue;
       taken = 0;
       foreach (txf_np_tlp[i]) if (txf_np_tlp[i] == r.tlp) taken = 1;
       if (txf_answered_tlp.exists(t) && txf_answered_tlp[t] == r.tlp) taken = 1;
       if (taken) continue;
+      fits = 0;
       if (r.tlp.kind() == KindMemRd && q.op == TgtMemRd && r.tlp.addr == q.addr &&
           r.tlp.len_dw() == ((q.len_dw == 0) ? 1024 : q.len_dw))
-        return t;
-      if (r.is_cfg && (q.op == TgtCfgRd || q.op == TgtCfgWr) && r.tlp.cfg_reg == q.cfg_reg)
-        return t;
+        fits = 1;
+      if (r.is_cfg && r.tlp.cfg_reg == q.cfg_reg &&
+          ((r.tlp.kind() == KindCfgRd && q.op == TgtCfgRd) ||
+           (r.tlp.kind() == KindCfgWr && q.op == TgtCfgWr)))
+        fits = 1;
+      if (!fits) continue;
+      if (best < 0 || {r.stale, r.seq} < {host_reqs[best].stale, host_reqs[best].seq}) best = t;
     end
-    return -1;
+    return best;
   endfunction
 
   // Completion order against posted writes: a write whose done response came by the first
