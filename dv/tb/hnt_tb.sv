@@ -1284,14 +1284,19 @@ module hnt_tb;
   bit          fn_in_reset;  // function reset window: checks of old traffic are loose
   int unsigned err_advisory_seen[NumErrTypes];
   bit          trace_on;  // +TRACE prints DMA requests and done responses
+  longint      fn_drop_cycle = -1;  // edge at which the function's DMA state was last dropped
 
   always @(posedge clk) begin
+    bit live;
+    // A DMA or message transfer at the edge of the drop was taken before the reset and goes
+    // with it, whether the drop runs before or after this block at that edge
+    live = cycle != fn_drop_cycle;
     if (rst_n) begin
       // A write beat taken in the same cycle as the message is neither before nor after it
-      if (msg_tx_valid && msg_tx_ready)
+      if (live && msg_tx_valid && msg_tx_ready)
         rm.on_msg_taken(msg_tx, dma_wr_data_valid && dma_wr_data_ready);
       if (dma_wr_req_valid && dma_wr_req_ready) begin
-        rm.on_wr_req(dma_wr_req, cycle);
+        if (live) rm.on_wr_req(dma_wr_req, cycle);
         if (trace_on)
           $display("cycle %0d: write id %0d %h+%0d taken", cycle, dma_wr_req.id, dma_wr_req.addr,
                    dma_wr_req.len);
@@ -1299,11 +1304,12 @@ module hnt_tb;
       if (trace_on && dma_wr_done_valid)
         $display("cycle %0d: write id %0d done, aborted %0b", cycle, dma_wr_done.id,
                  dma_wr_done.aborted);
-      if (dma_wr_data_valid && dma_wr_data_ready) rm.on_wr_data(dma_wr_data, dma_wr_data_last);
-      if (dma_wr_done_valid) rm.on_wr_done(dma_wr_done);
-      if (dma_rd_req_valid && dma_rd_req_ready) rm.on_rd_req(dma_rd_req, cycle);
+      if (live && dma_wr_data_valid && dma_wr_data_ready)
+        rm.on_wr_data(dma_wr_data, dma_wr_data_last);
+      if (live && dma_wr_done_valid) rm.on_wr_done(dma_wr_done);
+      if (live && dma_rd_req_valid && dma_rd_req_ready) rm.on_rd_req(dma_rd_req, cycle);
       if (dma_rd_valid && dma_rd_ready) begin
-        rm.on_rd_beat(dma_rd);
+        if (live) rm.on_rd_beat(dma_rd);
         if (rd_first_cycle == 0) rd_first_cycle = cycle;
         rd_last_cycle = cycle;
         for (int i = 0; i < 64; i++) rd_bytes_delivered += dma_rd.be[i];
@@ -1465,6 +1471,7 @@ module hnt_tb;
 
   // DMA and message state of the function is gone after FLR or link down
   function automatic void drop_function_state();
+    fn_drop_cycle = cycle;
     foreach (host_reads[i]) host_reads[i].owner = null;
     wr_req_q.delete();
     wr_data_q.delete();
