@@ -237,6 +237,11 @@ all four inputs and proved on the outputs of ``hnt_tx_req`` (next section).
 
 The contract lapses in a cycle with ``fn_reset_i`` or ``link_reset_i`` high,
 and a producer restarts with a start beat afterwards.
+On the Cpl input the contract lapses with ``cpl_abort_i`` or ``link_reset_i``
+instead, because the completer finishes a partly written completion during a
+function reset. There only ``held`` lapses while ``fn_reset_i`` is high, since
+a completion beat not yet taken may be withdrawn when the reset cancels its
+context.
 
 Staged constraint sets:
 
@@ -275,6 +280,12 @@ while stalled, a write gets exactly ``ceil(len/64)`` data beats with
 ``last`` on the final one, and data is offered only for an accepted request.
 A new configuration comes only with the rise of ``cfg_pend_i``. ``mps`` and
 ``mrrs`` take any encoding.
+
+These application rules, the reset in the first cycle and the instance of
+``hnt_tx_req`` sit in ``hnt_tx_req_env_fv``, which both request unit
+harnesses instantiate. The order harness (``hnt_tx_req_order_fv``) sets two
+pending writes, writes of at most 128 bytes and no function reset, and reads
+the address and length of the head write from it.
 
 Restrictions. Requests are at most 1,024 bytes, at most four writes await
 their data, and payload bits are tied to zero. No checked property reads
@@ -477,6 +488,114 @@ credit state cleared. That run was on the arbiter before two starts per
 beat. On the current arbiter, whose output stage drops every start of a beat
 held at link down (specification, DLL transmit), stage 3 passes at
 ``f719bfd``. We did not trace which change closed it.
+
+Write engine split
+------------------
+
+``hnt_tx_req_wr`` was split at the handover of the TLP plan. The request
+queue, the split at MPS and 4 KB with the bus master enable kill, and stages
+A and B moved to ``hnt_tx_req_split``. The beat sequencer, the realigner, the
+tracker, the done port and the message order stayed. The split must not
+change the unit's behaviour, and we checked that three ways.
+
+* Equivalence checking against a netlist. The old module (commit
+  ``30f8855``) was synthesized alone with every register in its own
+  polarity, and the new RTL was compared with that netlist. None of four runs
+  passed: three ended without an answer after up to 19 minutes, and one, which
+  lets the unreset storage of the output queue take any value after reset,
+  reported a difference at a bit of that storage that the netlist holds
+  constant. The commands, settings and results are in
+  ``tools/logs/tx_req_split_equiv.txt``. An undecided check is not a pass, so we fell back on the open
+  tools.
+* Equivalence of the old and the new RTL with eqy, by
+  ``formal/hnt_tx_req_split.eqy``. Both sides are read with slang and
+  flattened, registers with a reset start from their reset values, taken by
+  simulating the reset, and nets are matched by name, with the moved ones
+  below ``u_split`` and the fields of the stage B struct named again on the
+  new side. It passed: all 5,738 partitions
+  were proved by SAT, none needed PDR, and every output port was among the
+  matched nets. It took 33 minutes of wall time and 15 of processor time with
+  two jobs, on a machine whose load stood near 50.
+* Simulation. The 21 unit tests of ``hnt_tx_req`` and the two of
+  ``hnt_msg_err`` were run on the old RTL and testbenches and on the new ones.
+  Every log agrees line for line, with the same TLP counts, figures and
+  message timings.
+
+The eqy proof is run from the repository root::
+
+    mkdir -p build/split_equiv/gold
+    for f in rtl/hnt_pkg.sv rtl/common/hnt_fifo.sv rtl/tx/hnt_tx_req_pkg.sv \
+        rtl/tx/hnt_tx_req_align.sv rtl/tx/hnt_tx_req_wr.sv; do
+      git show 30f8855:$f > build/split_equiv/gold/$(basename $f)
+    done
+    eqy -j 2 -f formal/hnt_tx_req_split.eqy -d build/split_equiv/eqy
+
+The request unit proofs (``formal/hnt_tx_req.sby``, all four tasks) were run
+before the split and again after it and after the harnesses came to share
+``hnt_tx_req_env_fv``. Both runs passed ``bmc`` and ``order_bmc`` to depth 17
+and reached the same covers at the same steps (``read_sent`` 8,
+``long_write`` 11, ``msg_ahead_of_whole_write`` 9, ``msg_waited_for_write``
+13). Their processor times were alike (252 s and 273 s for ``bmc``, 132 s and
+121 s for ``order_bmc``). The wall times of the second run were about twice as
+long, on a machine whose load had risen from about 24 to about 47.
+
+Arbiter split
+-------------
+
+The grant FIFO, output stage, link-down cut, read-start report and transfer
+counts of ``hnt_tx_arb`` moved to ``hnt_tx_arb_out``, and its drain tracking
+to ``hnt_tx_arb_drain``, with no change of behaviour intended. We checked the
+split against a copy of the arbiter as it stood at ``30f8855``, kept outside
+the repository. Neither equivalence check gave an answer, so the split rests on
+the proofs, tests and mutants in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Run
+     - Result
+   * - Equivalence checking of the new RTL (as reference) against a netlist
+       of the old RTL from synthesis with same-polarity registers
+     - ``make rtl-equiv EQUIV_TOP=hnt_tx_arb EQUIV_OLD_F=OLD/rtl/hnt_top_macros.f
+       EQUIV_NEW_F=rtl/hnt_top_macros.f``, with the copy at ``OLD``
+     - No answer (exit 2). The 1,800 s wall budget ran out with all 82,047
+       compare points undecided, on a machine whose load stood between 40
+       and 60. Not a pass.
+   * - Fallback with the open tools: both versions read by Yosys with
+       ``read_slang``, flattened, memories mapped to registers, asynchronous
+       resets made synchronous, and the moved nets renamed to their old names;
+       then ``equiv_make`` and ``equiv_struct``, followed by ``equiv_simple
+       -seq 2`` in one run and ``equiv_induct -seq 1`` in another
+     - One-off script, not kept in the repository
+     - No answer. ``equiv_struct`` merged 26,854 cells and left 74,513
+       unproven. ``equiv_simple`` proved about 15,000 of them in 27 minutes
+       with no failure, and ``equiv_induct`` had not returned after 54
+       minutes (6 GB), when both were stopped. Not a pass.
+   * - Arbiter proofs of ``make formal`` on the split
+     - ``hnt_tx_arb.sby`` (every task) and ``hnt_tx_arb_drr.sby``
+     - Stages 1 to 3 pass to depths 9, 8 and 8, and the DRR contract is
+       proved. The cover task ran out of its 780 s once beside the stages,
+       and passed when run alone (701 s of wall time, 219 s of processor
+       time), with every cover statement reached at the steps of the results
+       table.
+   * - Simulation
+     - ``tx_arb`` and ``tx_arb_drr`` unit tests, and ``make test``
+     - 15 of 15 unit tests pass with the same figures as before. ``make
+       test``: 162 pass and the 3 known failures fail.
+   * - Arbiter proofs after the waiting-beat count of the queues got its own
+       register
+     - ``hnt_tx_arb.sby`` (every task) and ``hnt_tx_arb_drr.sby``
+     - Every task passes, the cover task within its 780 s
+   * - Arbiter proofs after a waiting completion beat may be withdrawn during
+       a function reset
+     - Tasks ``stage3`` and ``cover`` of ``hnt_tx_arb.sby`` (stages 1 and 2
+       have no function reset, so the change cannot reach them)
+     - Both pass
+   * - Mutants of the arbiter (m26, m27, m35), whose rows follow the moved
+       lines
+     - ``dv/mutants/run.sh`` with only ``hnt_tx_arb`` enabled
+     - All three killed
 
 Simulation
 ----------

@@ -926,6 +926,25 @@ module tb_hnt_tag_cpl;
     return sizes[$urandom_range(4)];
   endfunction
 
+  // A read whose completions the test sends itself, once it is sent, split
+  // at 64 bytes
+  task automatic answered_read(longint addr, int len, int stream, bit ro, bit fail, output tlp_c t,
+                               ref cpl_c parts[$]);
+    add_request(addr, len, stream, 512, ro);
+    t      = last_req();
+    t.lost = 1'b1;
+    t.fail = fail;
+    wait_sent(t);
+    parts.delete();
+    split_tlp(t, 64, 1, parts);
+  endtask
+
+  task automatic send_parts(ref cpl_c parts[$]);
+    foreach (parts[i]) begin
+      link_q.push_back(parts[i]);
+    end
+  endtask
+
   // DR-1: completions of one tag that meet in one beat
   task automatic test_dr1();
     tlp_c t;
@@ -935,37 +954,17 @@ module tb_hnt_tag_cpl;
     random_order = 1'b0;
 
     // four 64-byte completions of a 256-byte read, back to back
-    add_request(64'h1000, 256, 0, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    answered_read(64'h1000, 256, 0, 1'b0, 1'b0, t, parts);
+    send_parts(parts);
     wait_drained(2000);
 
     // an 8-byte read at 0x3C as two 1-DW completions in one beat
-    add_request(64'h2003c, 8, 1, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    answered_read(64'h2003c, 8, 1, 1'b0, 1'b0, t, parts);
+    send_parts(parts);
     wait_drained(2000);
 
     // a nullified first part with the second part in the same beat
-    add_request(64'h3013c, 8, 2, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h3013c, 8, 2, 1'b0, 1'b1, t, parts);
     nullified         = make_cpl(t, t.addr, 4, 8);
     nullified.nullify = 1'b1;
     link_q.push_back(nullified);
@@ -976,45 +975,24 @@ module tb_hnt_tag_cpl;
     wait_drained(2000);
 
     // a nullified first part sent again in the same beat
-    add_request(64'h4023c, 8, 3, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h4023c, 8, 3, 1'b0, 1'b0, t, parts);
     nullified         = make_cpl(t, t.addr, 4, 8);
     nullified.nullify = 1'b1;
     link_q.push_back(nullified);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    send_parts(parts);
     wait_drained(2000);
 
     // a nullified first part of four, then all four back to back
-    add_request(64'h5000, 256, 0, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h5000, 256, 0, 1'b0, 1'b0, t, parts);
     nullified         = make_cpl(t, t.addr, 64, 256);
     nullified.nullify = 1'b1;
     link_q.push_back(nullified);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    send_parts(parts);
     wait_drained(2000);
 
     // an unaligned 256-byte read at RCB 64, five parts back to back
-    add_request(64'h6014, 256, 1, 512, 1'b1);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    answered_read(64'h6014, 256, 1, 1'b1, 1'b0, t, parts);
+    send_parts(parts);
     wait_drained(2000);
 
     // a part of another read between two parts of one read, so the second
@@ -1624,13 +1602,7 @@ module tb_hnt_tag_cpl;
     wait_drained(2000);
 
     // poisoned first part, the second part is dropped silently
-    add_request(64'h1_2000, 128, 2, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h1_2000, 128, 2, 1'b0, 1'b1, t, parts);
     parts[0].hdr.ep = 1'b1;
     link_q.push_back(expect_event(parts[0], ErrPoisoned));
     link_q.push_back(parts[1]);
@@ -1638,13 +1610,7 @@ module tb_hnt_tag_cpl;
 
     // header mismatches fail the read with an Unexpected Completion
     for (int kind = 0; kind < 6; kind++) begin
-      add_request(64'h1_3000 + 256 * kind, 128, 3, 512, 1'b0);
-      t      = last_req();
-      t.lost = 1'b1;
-      t.fail = 1'b1;
-      wait_sent(t);
-      parts.delete();
-      split_tlp(t, 64, 1, parts);
+      answered_read(64'h1_3000 + 256 * kind, 128, 3, 1'b0, 1'b1, t, parts);
       c = parts[kind%2];
       unique case (kind)
         0: c.hdr.requester_id = t.rid + 1'b1;
@@ -1702,13 +1668,7 @@ module tb_hnt_tag_cpl;
     end
 
     // malformed first part in lane 0 with the second part in lane 1
-    add_request(64'h1_603c, 8, 1, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h1_603c, 8, 1, 1'b0, 1'b1, t, parts);
     parts[0].malformed = 1'b1;
     link_q.push_back(parts[0]);
     link_q.push_back(parts[1]);
@@ -1716,12 +1676,7 @@ module tb_hnt_tag_cpl;
 
     // an extra completion for a read that has all its data
     ready_pct = 0;
-    add_request(64'h1_7000, 64, 2, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h1_7000, 64, 2, 1'b0, 1'b0, t, parts);
     link_q.push_back(parts[0]);
     c = make_cpl(t, t.addr, 64, 64);
     c.final_part = 1'b0;
@@ -1949,7 +1904,7 @@ module tb_hnt_tag_cpl;
     tlp_c full[$];
     tlp_c big;
     cpl_c parts[$];
-    int   waited;
+    int waited;
     rcb          = 64;
     random_order = 1'b0;
 
@@ -1957,13 +1912,7 @@ module tb_hnt_tag_cpl;
     add_request(64'h2_0000, 256, 0, 512, 1'b0);
     slow      = last_req();
     slow.lost = 1'b1;
-    add_request(64'h2_1000, 128, 0, 512, 1'b0);
-    t      = last_req();
-    t.lost = 1'b1;
-    t.fail = 1'b1;
-    wait_sent(t);
-    parts.delete();
-    split_tlp(t, 64, 1, parts);
+    answered_read(64'h2_1000, 128, 0, 1'b0, 1'b1, t, parts);
     link_q.push_back(parts[0]);
     link_q.push_back(make_status_cpl(t, CplCa));
     add_request(64'h2_2010, 100, 0, 512, 1'b0);
@@ -1982,9 +1931,7 @@ module tb_hnt_tag_cpl;
     wait_cycles(300);
     parts.delete();
     split_tlp(slow, 64, 1, parts);
-    foreach (parts[i]) begin
-      link_q.push_back(parts[i]);
-    end
+    send_parts(parts);
     wait_drained(5000);
 
     // a 64 KB placeholder of 1,025 beats is granted while every line is reserved
@@ -2023,8 +1970,8 @@ module tb_hnt_tag_cpl;
   // A read chosen before a function reset and sent after it restarts the
   // quarantine of its retired tag at the send
   task automatic test_flr_send();
-    tlp_c   held;
-    tlp_c   fresh[$];
+    tlp_c held;
+    tlp_c fresh[$];
     longint reuse_cycle;
     longint period;
     period                     = (425000 >> TimeoutShift) - 1;
@@ -2136,6 +2083,145 @@ module tb_hnt_tag_cpl;
     wait_drained(20000);
   endtask
 
+  // Cycles in which a request fits the reservation but not the bank rule
+  int rule_waits;
+  int buffer_peak;  // most lines seen in the log's write buffer
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.u_store.next_count) > buffer_peak) begin
+      buffer_peak = int'(dut.u_store.next_count);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tag_req_valid && !tag_req_ready && dut.u_space.reserve_ok &&
+        !dut.u_space.bank_ok) begin
+      rule_waits++;
+    end
+  end
+
+  // Banks of the log that hold more than the given number of free lines
+  function automatic int banks_above(int lines);
+    int n;
+    n = 0;
+    for (int b = 0; b < 8; b++) begin
+      if (int'(dut.u_store.count_q[b]) > lines) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Worst case of the bank rule. Two-line completions, one a beat, go to the
+  // two fullest banks, which move through four pairs of banks in a fixed
+  // pattern of eight cycles. The reads that land in one pair are given
+  // stream 0 and every other read stream 3, whose head is never answered
+  // until the end. Once stream 0 is delivered the free lines sit in two
+  // banks, and two-line reads answered two a beat follow.
+  task automatic test_bank_rule();
+    tlp_c head[2];
+    tlp_c fill[$];
+    int pair_slot[8] = '{1, 0, 0, 0, 0, 0, 1, 0};
+    rcb          = 4096;
+    random_order = 1'b0;
+    ready_pct    = 0;
+
+    add_request(64'hd0_0000, 64, 0, 512, 1'b0);
+    head[0]      = last_req();
+    head[0].lost = 1'b1;
+    add_request(64'hd0_1000, 64, 3, 512, 1'b0);
+    head[1]      = last_req();
+    head[1].lost = 1'b1;
+    for (int i = 0; i < 254; i++) begin
+      add_request(64'hd1_003c + 128 * i, 8, pair_slot[i%8] ? 0 : 3, 512, 1'b0);
+      fill.push_back(last_req());
+      fill[i].lost = 1'b1;
+    end
+    wait_all_granted(2000);
+    wait_cycles(20);
+    foreach (fill[i]) begin
+      link_q.push_back(make_cpl(fill[i], fill[i].addr, 8, 8));
+      wait_cycles(1);
+    end
+    wait_cycles(20);
+    link_q.push_back(make_cpl(head[0], head[0].addr, 64, 64));
+    wait_cycles(20);
+
+    ready_pct = 100;
+    while (stream_q[0].size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    for (int b = 0; b < 8; b++) begin
+      $display("bank %0d: %0d free lines after stream 0", b, dut.u_store.count_q[b]);
+    end
+    if (banks_above(2) != 2) begin
+      $error("free lines not gathered into two banks (%0d banks above two lines)", banks_above(2));
+      errors++;
+    end
+
+    host_latency = 2;
+    rcb          = 0;
+    for (int i = 0; i < 300; i++) begin
+      add_request(64'hd8_003c + 128 * i, 8, 1 + (i % 2), 512, 1'b0);
+    end
+    wait_all_granted(20000);
+    while (stream_q[1].size() > 0 || stream_q[2].size() > 0) begin
+      @(posedge clk);
+    end
+    if (banks_above(2) != 2) begin
+      $error("free lines left their two banks during the burst");
+      errors++;
+    end
+    $display("%0d cycles of tag requests held by the bank rule alone", rule_waits);
+    if (rule_waits == 0) begin
+      $error("the bank rule never held a request");
+      errors++;
+    end
+    link_q.push_back(make_cpl(head[1], head[1].addr, 64, 64));
+    wait_drained(20000);
+  endtask
+
+  // Tiny reads that mostly cross a line boundary, one completion each, two
+  // completions a beat in any order, with the read-data ready switching
+  // between stalls and full rate and some reads held back for a while
+  task automatic test_random_lines(int requests);
+    tlp_c held[$];
+    rcb            = 4096;
+    random_order   = 1'b1;
+    reorder_window = 0;
+    host_latency   = 60;
+    for (int i = 0; i < requests; i++) begin
+      longint base;
+      int     len;
+      base = 64'he0_0000 + 64 * i;
+      len  = 1 + $urandom_range(15);
+      if ($urandom_range(3) == 0) begin
+        add_request(base + $urandom_range(63 - len + 1), len, $urandom_range(3), 512, 1'b0);
+      end else begin
+        add_request(base + 64 - $urandom_range(1, len - 1 > 0 ? len - 1 : 1), len, $urandom_range(3
+                    ), 512, 1'b0);
+      end
+      if ($urandom_range(15) == 0) begin
+        held.push_back(last_req());
+        held[held.size()-1].hold = 1'b1;
+      end
+      if (i % 200 == 0) begin
+        ready_pct = ($urandom_range(1) == 0) ? 20 + $urandom_range(40) : 100;
+        foreach (held[j]) begin
+          held[j].hold = 1'b0;
+        end
+        held.delete();
+      end
+    end
+    wait_all_granted(200000);
+    foreach (held[j]) begin
+      held[j].hold = 1'b0;
+    end
+    ready_pct = 100;
+    wait_drained(100000);
+  endtask
+
   task automatic run_test(string name);
     if (name == "dr1") begin
       test_dr1();
@@ -2175,6 +2261,14 @@ module tb_hnt_tag_cpl;
       test_flr_send();
     end else if (name == "bank_burst") begin
       test_bank_burst();
+    end else if (name == "bank_rule") begin
+      test_bank_rule();
+    end else if (name == "random_lines") begin
+      int requests;
+      if (!$value$plusargs("requests=%d", requests)) begin
+        requests = 3000;
+      end
+      test_random_lines(requests);
     end else if (name == "lines") begin
       test_lines();
     end else if (name == "rid_change") begin
@@ -2189,6 +2283,8 @@ module tb_hnt_tag_cpl;
   // MAIN
   initial begin
     errors                   = 0;
+    rule_waits               = 0;
+    buffer_peak              = 0;
     cycle                    = 0;
     watchdog_limit           = 400000;
     active_stream            = -1;
@@ -2232,6 +2328,7 @@ module tb_hnt_tag_cpl;
     reset_dut();
     run_test(test_name);
     wait_cycles(30);
+    $display("write buffer peak %0d lines", buffer_peak);
     if (req_q.size() != 0 || exp_evt_type.size() != 0) begin
       $error("%0d tag requests and %0d error events still expected", req_q.size(),
              exp_evt_type.size());
