@@ -496,8 +496,9 @@ The 32 KB completion log holds 512 lines of 64 bytes and limits outstanding
 reads. A read TLP reserves one line for each 64-byte aligned chunk of host
 address that it touches (16 bytes at 0x3C take two lines), and reservations
 total at most 512 lines. A read whose lines are not free waits, and the block
-stops accepting read TLP splits until they are. The reservation of a read is
-released when its last beat is accepted on the read-data port.
+stops accepting read TLP splits until they are. The reservation of a read
+TLP is released when the last beat of that TLP's data is accepted on the
+read-data port, not at the end of the whole DMA request.
 
 The log has eight banks of 64 lines and places at most one line per bank and
 four lines per cycle, while completions can bring four lines a cycle (two
