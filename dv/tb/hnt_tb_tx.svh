@@ -983,7 +983,12 @@
            (r.tlp.kind() == KindCfgWr && q.op == TgtCfgWr)))
         fits = 1;
       if (!fits) continue;
-      if (best < 0 || {r.stale, r.seq} < {host_reqs[best].stale, host_reqs[best].seq}) best = t;
+      // Two steps, so that no simulator reads host_reqs[-1]
+      if (best < 0) begin
+        best = t;
+      end else if ({r.stale, r.seq} < {host_reqs[best].stale, host_reqs[best].seq}) begin
+        best = t;
+      end
     end
     return best;
   endfunction
@@ -1014,7 +1019,8 @@
       t = txo_cpl_tag.pop_front();
       ro = txo_cpl_ro.pop_front();
       if (!txo_on || rm.loose || fn_in_reset || rm.abort_ok || ro) continue;
-      if (!txo_mark.exists(t) || host_reqs[t] == null || txo_inst[t] != host_reqs[t].tlp) continue;
+      if (!txo_mark.exists(t) || host_reqs[t] == null) continue;
+      if (txo_inst[t] != host_reqs[t].tlp) continue;
       if (txo_seen.exists(t) && txo_seen[t] == txo_inst[t]) continue;
       txo_seen[t] = txo_inst[t];
       txo_checked++;
@@ -1236,9 +1242,10 @@
       // Requests answered whole before the reset began must still be completed
       foreach (txf_answered[t])
         // A request cancelled by an earlier reset is answered after it and never completed
-        if (txf_answered[t] <= flr_edge && host_reqs[t] != null && host_reqs[t].busy &&
-            !host_reqs[t].stale && host_reqs[t].tlp == txf_answered_tlp[t])
-          owed.push_back(t);
+        if (txf_answered[t] <= flr_edge && host_reqs[t] != null) begin
+          if (host_reqs[t].busy && !host_reqs[t].stale && host_reqs[t].tlp == txf_answered_tlp[t])
+            owed.push_back(t);
+        end
       $display("cycle %0d: %0d host requests answered before the FLR began and not yet completed",
                cycle, owed.size());
       rm.settle_errors((NumErrTypes'(1) << ErrPoisoned) | (NumErrTypes'(1) << ErrUnsupReq) |
