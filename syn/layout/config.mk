@@ -35,10 +35,11 @@ export PLACE_DENSITY ?= 0.60
 # At 40% and a 2 um halo the router left 725 violations in hnt_tag_cpl, most
 # on M4, the layer of its macro pins, so this unit gets a larger core and
 # the platform's 10 um halo. With the bank counters of the completion log
-# the unit grew, and at 30% the router left 291 shorts on M4 beside the
-# power straps, so the core is larger again.
+# the unit grew, and the router left 291 violations on M4 at 30% and 369 at
+# 24%, so its cells are spread at a lower placement density.
 ifeq ($(DESIGN_NAME),hnt_tag_cpl)
-export CORE_UTILIZATION = 24
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 10 10
 endif
 
