@@ -149,25 +149,20 @@ average, and the CI processes had 0.7 of a core on average. After 32 minutes
 proof tasks of ``formal`` had reached their own 780 s time-out and failed
 the target, and the coverage lane was still compiling models. We stopped the
 run there. Coverage therefore stays out of the default ``make ci`` and runs
-as ``make coverage`` on the release commit, with the result below.
+as ``make coverage`` on the release commit, with the result below. On a
+quiet machine (load 4 to 10) coverage alone took 559 s and CI without it
+took 1,032 s at a load of about 20, so the two side by side would need about
+15 minutes only on a machine that is not shared, and the proofs' own 780 s
+time-outs fail under a heavier load.
 
 Results
 -------
 
-``make coverage`` was run with ``JOBS=4`` on a clean clone of commit
-``1b31fff``. Since then only the port declarations of the top-level
-testbench have moved into an include file, and no RTL has changed. It passed in 22 min 8 s of wall time and 1,801 CPU s. The
-load average was 51 at the start and 21 at the end (34 on average), and the
-run had 1.1 cores on average, so the time is an upper bound. The top-level
-model was built in 761 s, the unit tests were done at 1,084 s and the
-top-level tests at 1,323 s.
-
-It merged 177 passing tests. The three others (``tag_cpl_bank_burst``,
-``nr1_line_burst`` and ``tx_link_down_flr``) are in the known-issues list,
-and were reported and left out of the merge. No test failed under Verilator
-alone. The three ``log_selective_free`` seeds of the known-issues list passed
-under Verilator and were merged. Lines and branches are those left after
-the exclusions.
+``make coverage`` was run with ``JOBS=5`` on a clean clone of commit
+``1b39298``, whose RTL is that of the release. It passed in 559 s of wall
+time, under a load of about 4 to 10 on 8 cores. It merged all 184 tests of
+the lists, which all passed under Verilator, and every one of the 26 cover
+points was hit. Lines and branches are those left after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -180,8 +175,8 @@ the exclusions.
    * - ``common``
      - 53 / 53
      - 100.0
-     - 205 / 208
-     - 98.6
+     - 197 / 200
+     - 98.5
    * - ``hnt_append``
      - 56 / 56
      - 100.0
@@ -213,30 +208,38 @@ the exclusions.
      - 110 / 110
      - 100.0
    * - ``hnt_tag_cpl``
-     - 824 / 827
-     - 99.6
-     - 258 / 262
-     - 98.5
+     - 898 / 903
+     - 99.4
+     - 272 / 278
+     - 97.8
    * - ``hnt_top``
      - 34 / 36
      - 94.4
      - 14 / 16
      - 87.5
    * - ``hnt_tx_arb``
-     - 723 / 730
+     - 728 / 735
      - 99.0
-     - 381 / 416
-     - 91.6
+     - 385 / 416
+     - 92.5
    * - ``hnt_tx_req``
-     - 396 / 396
+     - 395 / 395
      - 100.0
      - 106 / 106
      - 100.0
    * - Total
-     - 3,367 / 3,386
+     - 3,445 / 3,466
      - 99.4
-     - 1,454 / 1,498
-     - 97.1
+     - 1,464 / 1,506
+     - 97.2
+
+An earlier run at ``1b31fff``, before the completion log's bank rule, took
+22 min 8 s under a load of 21 to 51 and gave 99.4 % of lines and 97.1 % of
+branches from 177 tests. The first run at ``cef0611`` failed: 38 top-level
+tests stopped under Verilator on a null handle in the transmit tests'
+request match, which Verilator evaluated on both sides of an ``||``. The
+match was rewritten in two steps at ``1b39298``, and the simulator's results
+did not change.
 
 The least covered files are these:
 

@@ -389,7 +389,10 @@ Results
 
 Depths count solver steps, one per clock cycle, with reset in step 0. The
 run of ``make formal`` at commit ``f719bfd`` took 6 min 10 s of wall time on 8
-cores, every task side by side, and every task passed.
+cores, every task side by side, and every task passed. The table's depths and
+results were met again in the CI run on a clean clone of ``cef0611``, whose
+RTL is that of the release, where every task passed in 532 s under a load of
+about 20.
 
 .. list-table::
    :header-rows: 1
