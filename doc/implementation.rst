@@ -95,23 +95,51 @@ Results
 Layout of each unit
 ~~~~~~~~~~~~~~~~~~~
 
-Five units were laid out again at commit 30f8855 of the main branch, in one
-call:
+Seven units meet their goals with the RTL of the release, and
+``hnt_tag_cpl`` misses its setup goal at the slow corner by 15.9 ps. The rows
+were measured on four commits, and each row's RTL and flow settings are
+unchanged from its commit to the release (see the check below). Five units
+were laid out at commit 30f8855 of the main branch, in one call:
 
 .. code-block:: sh
 
    make pnr PNR_UNITS="hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_rx_fc" PNR_CORES=4
 
 It ran on a shared machine under a load of about 40 to 60 on 8 cores, with
-synthesis and gate-level simulation of the whole design beside it. The rows
-of ``hnt_tx_req`` and ``hnt_tx_arb`` are still those of ``make pnr`` on
-commit 38af4dc (load 45 to 70), and the row of ``hnt_tag_cpl`` that of
-``make pnr-unit PNR_UNIT=hnt_tag_cpl`` on commit f719bfd, with the floorplan
-settings above (load 10 to 15). The RTL of ``hnt_tx_req`` and ``hnt_tx_arb``
-changed after 38af4dc, so their rows do not describe 30f8855. These three
-units must be laid out again on the commit of a release, so that
-``make pnr`` has passed every unit on one commit. Every run used
-``NUM_CORES`` 4.
+synthesis and gate-level simulation of the whole design beside it. The other
+three were laid out one by one with ``make pnr-unit PNR_UNIT=UNIT``:
+``hnt_tx_req`` at 69759b9 with ``PNR_CORES=2`` and ``hnt_tx_arb`` at 5084484
+with ``PNR_CORES=4``, both under a load of 20 to 50, and ``hnt_tag_cpl``
+three times with the release RTL, each with ``PNR_CORES`` 4 or 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``hnt_tag_cpl`` settings
+     - Commit
+     - Router violations
+     - WC setup (ps)
+     - BC hold (ps)
+   * - core at 30%, placement density 0.60
+     - 3efb8bd
+     - 291 (M4, shorts beside the power straps)
+     - not reported (the extraction refused the layout)
+     - not reported
+   * - core at 24%, placement density 0.60
+     - f45ced3
+     - 369 (all on M4)
+     - +40.0
+     - +4.3
+   * - core at 30%, placement density 0.45
+     - b1d9d1f
+     - 0
+     - -15.9 (2 endpoints)
+     - +6.3
+
+The last settings are kept, being the nearest to the goals. The two failing
+endpoints are ``u_check.lane_q`` registers fed from the unit's ``seg_i``
+port, which carries 30% of the period as input delay, so the lower density
+lengthened a port path rather than a path inside the unit.
 
 Slacks are in picoseconds after routing, with parasitics extracted from the
 routed wires. Cells are those of the unit's synthesis, and area is that of
@@ -174,31 +202,31 @@ power at both corners, the flow's estimate at its default activity.
      - 0, 0
      - 554
    * - ``hnt_tx_req``
-     - 38af4dc
-     - 38,264
+     - 69759b9
+     - 38,476
      - 0
-     - 6,178
+     - 6,179
      - 44%
-     - +414.0
-     - +35.2
-     - +708.4
-     - +30.3
+     - +465.4
+     - +38.1
+     - +733.5
+     - +26.4
      - 0
      - 0, 0
-     - 577
+     - 404
    * - ``hnt_tx_arb``
-     - 38af4dc
-     - 62,520
+     - 5084484
+     - 57,329
      - 24
-     - 16,899
-     - 47%
-     - +214.4
-     - +50.0
-     - +622.8
-     - +26.6
+     - 16,490
+     - 48%
+     - +170.7
+     - +25.6
+     - +571.8
+     - +23.9
      - 0
      - 0, 0
-     - 1,144
+     - 1,030
    * - ``hnt_cfg_ctl``
      - 30f8855
      - 852
@@ -226,22 +254,22 @@ power at both corners, the flow's estimate at its default activity.
      - 0, 0
      - 256
    * - ``hnt_tag_cpl``
-     - f719bfd
-     - 281,512
+     - b1d9d1f
+     - 284,071
      - 18
-     - 70,314
-     - 32%
-     - +45.6
-     - +55.5
-     - +522.3
-     - +4.7
+     - 71,518
+     - 33%
+     - -15.9
+     - +58.5
+     - +505.0
+     - +6.3
      - 0
      - 0, 0
-     - 1,621
+     - 1,133
 
-Every unit listed has every net routed (no open in the wiring check), no
-router DRC violation, no failing endpoint at either corner, and both
-equivalence checks passed (exit 0). The macros of ``hnt_rx_fc`` (8) and
+Every unit listed has every net routed (no open in the wiring check) and no
+router DRC violation, and every unit but ``hnt_tag_cpl`` has no failing
+endpoint at either corner and both equivalence checks passed (exit 0). The macros of ``hnt_rx_fc`` (8) and
 ``hnt_tx_arb`` (24) were placed by the flow's macro placer, and a separate
 timing run of the routed ``hnt_tx_arb`` at 38af4dc showed paths to the
 macros' pins timed at both corners. The five units at 30f8855 took 2,687 s of
@@ -317,16 +345,18 @@ at ``COMMIT``:
 
 A change to ``rtl/hnt_pkg.sv`` or to the flow's settings touches every row.
 A change to a unit's own files touches that row alone, and the unit must
-then be laid out again with ``make pnr-unit PNR_UNIT=UNIT``.
+then be laid out again with ``make pnr-unit PNR_UNIT=UNIT``. For the other
+three rows the same check runs from their own commits, with the unit's files
+of ``rtl/tx/hnt_tx_req.f``, ``rtl/tx/hnt_tx_arb.f`` and ``rtl/tag/`` in
+place of the list above. From each of 30f8855, 69759b9, 5084484 and f45ced3
+to the release, ``git diff --stat COMMIT RELEASE -- rtl syn tools/synth.mk
+tools/synth.tcl tools/pnr.mk tools/router`` lists only files of other units,
+``rtl/hnt_top.sv`` (which no unit's netlist holds) and, for the first three,
+the line of ``syn/layout/config.mk`` that applies to ``hnt_tag_cpl`` alone.
 
-``hnt_tag_cpl`` took 94 s of synthesis, 1,029 s of layout and 498 s of
-equivalence checking. Its worst slacks are the smallest of any unit at the
-slow corner for setup and at the fast corner for hold (+4.7 ps), so a small
-change to the unit can make it fail. Note that its RTL changed between
-38af4dc and f719bfd (the completion log is now stored by 64-byte line), and
-that it went from 189,551 cells and 34 macros to 281,512 cells and 18 macros.
-The new floorplan settings and the fewer macros were not tried apart, so we
-cannot say which of the two cleared the router's violations.
+``hnt_tag_cpl`` took 73 s of synthesis, 686 s of layout and 374 s of
+equivalence checking at b1d9d1f. The completion log's bank rule added 2,559
+cells to the unit since f719bfd, where it met every goal at a core of 30%.
 
 The units meet timing after layout where ``make synth`` shows them failing,
 for two reasons. A unit's ports carry 30% of the period on each side, while
@@ -388,6 +418,13 @@ slow corner.
      - 482,833
      - 50
      - ``u_tx_arb``, ``u_rx_fc``
+   * - f832a6b
+     - -15.0
+     - -21.7
+     - 2
+     - 482,193
+     - 50
+     - ``u_tag_cpl``
 
 The failing paths are fixed in the RTL of each unit. The clock is not
 relaxed.
@@ -395,14 +432,12 @@ relaxed.
 What was not run
 ----------------
 
-- At commit 38af4dc, with the settings of the other units, ``hnt_tag_cpl``
-  did not meet its goals. Its layout took 1,474 s and the router ended with
-  725 DRC violations, after which the extraction refused the layout. Its
-  result above is from commit f719bfd alone.
-- ``hnt_tx_req`` and ``hnt_tx_arb`` were laid out at commit 38af4dc, and
-  ``hnt_tag_cpl`` at f719bfd. The RTL of the first two has changed since, so
-  ``make pnr`` has not yet run all eight units on one commit. The other five
-  units were laid out at 30f8855.
+- ``hnt_tag_cpl`` did not meet its goals with the release RTL in three
+  attempts (table above). The best misses setup at the slow corner by
+  15.9 ps on two port paths. It also failed at 38af4dc with the settings of
+  the other units (725 router violations).
+- ``make pnr`` did not run all eight units in one call at one commit. Each
+  row's RTL and settings are those of the release, as the check above shows.
 - The whole of ``hnt_top`` is not laid out, so paths between units are timed
   only by ``make synth``, before layout.
 - No DRC deck beyond the router's own checks is run, and no LVS.
@@ -447,6 +482,26 @@ list in the same form.
 The copy with 300 steps was run in the simulator on the RTL at 30f8855 with
 seed 11, and gave the same cycle count (22,092) and the same counts of
 checked transactions (8,730) as ``random_mixed_s11`` from the top-level list.
+
+Results at f832a6b
+~~~~~~~~~~~~~~~~~~
+
+Measured by ``make gatesim GATE_TESTS=LIST`` with a list of the two tests
+below, on the netlist of ``make synth`` at commit f832a6b (482,193 cells),
+whose RTL is that of the release, under a load of about 20 to 30 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Wall time (s)
+   * - ``gate_reset_from_x``
+     - pass
+     - 8
+   * - ``gate_dma_read_loop``
+     - pass
+     - 525
 
 Results at 30f8855
 ~~~~~~~~~~~~~~~~~~

@@ -8,6 +8,14 @@ each direction, 256 read tags over a 32 KB completion log, and splits at MPS,
 MRRS, 4 KB and the read completion boundary while the host changes those sizes
 under traffic.
 
+This is release 1.0 of the block, with three misses listed in the known
+issues after at least two attempts each: the clock in synthesis (by
+15.0 ps on two endpoints), the layout of the completion log unit (by
+15.9 ps of setup on two port paths), and the completion log's own figure
+for reads completed in any order, which sits at 40 bytes per cycle within
+a few tenths either way. The requirements ask a release to pass the
+layout of every unit, and `hnt_tag_cpl` does not yet.
+
 ```
             +------------------------- hnt_top -------------------------+
  DLL Rx --->| rx_parse --+--> rx_fc ---> completer -------------------+  |--> target P / NP
@@ -48,7 +56,9 @@ under traffic.
 - Read tags: 256 tags (32 without extended tags), a completion check that
   forwards older in-flight completions of the same tag and compares with the
   requester ID each read was sent with, a 32 KB completion log stored and
-  freed by 64-byte line, four read streams delivered in request order, and
+  freed by 64-byte line (reads are granted only while their lines can be
+  placed at the full receive rate, so the receive side never stalls and no
+  line is lost), four read streams delivered in request order, and
   completion timeout with quarantine of retired tags.
 - Configuration control with safe points for every field, Bus Master Enable
   drain, function-level reset and link down.
@@ -66,13 +76,16 @@ The test command, run by CI, is
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on the RTL and on the
-macro build), `make elab` (the whole design read by synthesis with no latch,
-loop, undriven or multiply driven net), `make formal` (the SymbiYosys proofs
-of `doc/formal.rst`), `make mutants` (the mutant table of `doc/mutants.rst`)
-and `make test` (every unit and top-level test in the simulator, each from a
-random initial state, printing each measured figure). Tests listed in
-`dv/known_failures.txt` still run and are reported, and do not fail the run.
+which runs, one after another, `make lint` (Verilator `-Wall` and slang on
+the RTL and on the macro build), `make elab` (the whole design read by
+synthesis with no latch, loop, undriven or multiply driven net), `make formal`
+(the SymbiYosys proofs of `doc/formal.rst`), `make mutants` (the mutant table
+of `doc/mutants.rst`) and `make test` (every unit and top-level test in the
+simulator, each from a random initial state, printing each measured figure),
+and prints the time of each. Tests listed in `dv/known_failures.txt` still
+run and are reported, and do not fail the run. The test lists include three
+seeds of the random churn test. `make ci CI_COVERAGE=1` also runs
+`make coverage` beside the other targets.
 
 Further targets, outside CI:
 
@@ -80,10 +93,12 @@ Further targets, outside CI:
 | --- | --- |
 | `make coverage` | Line, branch and cover-point coverage of the whole suite under Verilator (`doc/coverage.rst`) |
 | `make regress` | 100 seeds of the random churn test (`REGRESS_SEEDS`, `JOBS`), or of the test named by `REGRESS_TEST`, such as the long completion log mix `log_random_mix_long` |
+| `make regress-tx` | Long variants of the transmit stress tests (`dv/regress/tx_long.txt`) |
 | `make model` | The Murphi protocol models (`doc/protocol_models.rst`) |
 | `make synth` | Synthesis and timing of the whole design at the slow corner |
 | `make pnr` | Layout of each unit under the OpenROAD flow scripts, with equivalence checks (`doc/implementation.rst`) |
 | `make gatesim` | Gate-level tests on the synthesized netlist |
+| `make rtl-equiv` | Equivalence of a reworked module with the netlist of its earlier version |
 | `make vectors` | Regenerates the cocotbext-pcie header vectors |
 
 Every unit is laid out from one flow configuration, `syn/layout/config.mk`,
@@ -92,26 +107,29 @@ their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures from the simulator (`make test`) unless stated, at commit `f719bfd`
-of the design. The requirement is in the third column.
+Figures from the simulator (`make test`, in the CI run on a clean clone at
+commit `cef0611`) unless stated. The RTL has not changed since `f832a6b`.
+The requirement is in the third column.
 
 | Result | Measured | Target | Make target (test) |
 | --- | --- | --- | --- |
 | Transmit payload, 4 KB writes at MPS 256 from every start byte 0 to 63 | 51.0 bytes/cycle | at least 40 | `make test` (`tx_throughput`) |
 | Receive payload, 64-byte completions of aligned reads, two starts per beat, in order | 42.7 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
 | Receive payload, same, random tag order | 45.2 bytes/cycle | at least 40 | `make test` (`rx_throughput`) |
-| Completion log alone, 4 KB reads completed in any order | 40.0 bytes/cycle, varies by a few tenths | at least 40 | `make test` (`tag_cpl_throughput_any_order`), known issue |
+| Completion log alone, 4 KB reads completed in any order | 40.0 bytes/cycle in this run, 39.7 to 40.5 seen as the stimulus timing shifts | at least 40 | `make test` (`tag_cpl_throughput_any_order`), known issue |
 | Short TLPs per transmit beat, queued reads and 1-DW completions released together | 1.39 per beat | none given (two starts per beat) | `make test` (`ab4_two_starts`) |
 | BAR read latency, last receive beat to first completion beat, less the target's own latency | 9 cycles | at most 10 | `make test` (`bar_latency`) |
-| Worst configuration acknowledge under full traffic | 72 cycles | at most 512 | `make test` (`reconfig_latency`, `reconfig_latency_ample`) |
-| Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed | every seed passes | `make regress` |
-| Mutants | 30 rows: 26 killed, 3 proved equivalent, 1 survivor waived (m05) | every row killed or proved equivalent, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL | 99.4 % of lines, 97.3 % of branches, all 26 cover points hit, from 163 passing tests (the two NR-1 tests excluded as known failures) | 90 % | `make coverage` |
+| Worst configuration acknowledge under full traffic | 80 cycles | at most 512 | `make test` (`tx_reconfig_under_load`; `reconfig_latency` 72) |
+| Whole suite | 184 passed, 0 failed, no listed known failure failed | every test passes | `make test` |
+| CI on a clean clone with an empty HOME | passed in 1,032 s (lint 27 s, elab 3 s, formal 532 s, mutants 369 s, test 101 s) under a load of about 20 on 8 cores | about 15 minutes | `.ci/run` |
+| Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed, at `cef0611` | every seed passes | `make regress` |
+| Mutants | 30 rows: 26 killed, 3 proved equivalent (m17, m31, m33), 1 survivor waived (m05) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 99.4 % of lines (3,445 of 3,466), 97.2 % of branches (1,464 of 1,506), all 26 cover points hit, from all 184 tests, at `1b39298` | 90 % | `make coverage` |
 | Formal proofs | every task passes; the append writer, the class arbiter and the tag table proved by induction, the arbiter's order and credit proofs bounded at 9 and 8 steps, the request unit's at 17 | no failure | `make formal` (`doc/formal.rst`) |
-| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | -256.3 ps, 94 failing endpoints (worst in the arbiter) | no negative slack | `make synth`, missed |
-| Synthesis size | 482,833 cells, 50 macros, 102,278 um2 | none | `make synth` |
-| Layout of each unit at both corners | every unit routed with no router DRC violation and no negative setup or hold slack at WC and BC, synthesized and routed netlists proved equal to the RTL; `hnt_tag_cpl` at `f719bfd` (worst WC setup +45.6 ps, BC hold +4.7 ps), the other seven units at `38af4dc` | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
-| Gate-level tests on the synthesized netlist at commit `38af4dc` | reset from X, `dma_read_loop`, `bar_rw`, `dma_write` pass | pass | `make gatesim` |
+| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | -15.0 ps on 2 endpoints (in the completion log), estimate after buffering and sizing +1.2 ps, at `f832a6b` | no negative slack | `make synth`, missed |
+| Synthesis size | 482,193 cells, 50 macros, 102,287 um2 | none | `make synth` |
+| Layout of each unit at both corners | seven units routed with no router DRC violation and no negative setup or hold slack at WC and BC, synthesized and routed netlists proved equal to the RTL, each on RTL and settings equal to the release (five at `30f8855`, `hnt_tx_req` at `69759b9`, `hnt_tx_arb` at `5084484`); `hnt_tag_cpl` at `b1d9d1f`, best of three attempts: no router violation, but -15.9 ps of setup at WC on two port paths | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
+| Gate-level tests on the synthesized netlist | at `f832a6b`: reset from X and `dma_read_loop` pass; at `30f8855`: `gate_random_short_s11` (40 random steps) passes | pass | `make gatesim` |
 | Murphi tag protocol model | 290,048 states, no error | no error | `make model` |
 | Murphi completion check pipeline model | 23,122 states, no error | no error | `make model` |
 | Murphi completion log line model | 286,528 states, no error | no error | `make model` |
@@ -130,31 +148,48 @@ and are listed in `dv/known_failures.txt`.
   one beat a cycle, and the order within a stream cannot change. At the top
   level the receive target is met in order and in random tag order
   (`rx_throughput`).
-- Synthesis misses 425 MHz by 256.3 ps on 94 endpoints (`make synth`),
-  nearly all in the arbiter's choice of a second TLP per cycle (from the NP
-  queue's hold count to its read pointer and the grant FIFO), and 10.1 ps in
-  the receive buffers (free credit count to the append writer). Five rounds
-  of RTL changes in the arbiter gave a best of -109.9 ps for that unit, and
-  the other receive paths, the request unit, the tag unit and the completer
-  now meet the clock.
-- Layout (`make pnr`) has not run all eight units on one commit. Seven units
-  met every goal at `38af4dc` and were not laid out again after the last
-  changes. `hnt_tag_cpl` ended with 725 router DRC violations at `38af4dc`,
-  and met every goal at `f719bfd` with a lower utilization and a wider macro
-  halo (its margins are thin, +45.6 ps of setup at WC and +4.7 ps of hold at
-  BC). Units are timed with 30 % port budgets, so paths between units are
-  timed only by `make synth`, which misses the clock.
-- The gate-level random test (`gate_random_mixed_s11`) was not run to its end.
-  The netlist simulates at about one cycle per second, so it would need about
-  six hours.
-- `make coverage` runs outside CI, because it would more than double the CI
-  time: the run at `f719bfd` took 24 minutes with `JOBS=4`, most of it
-  building the top-level testbench without optimization. Its figures are
-  those above, and it passed.
+- Synthesis misses 425 MHz by 15.0 ps on 2 endpoints (`make synth`), from
+  the completion log's write buffer head to its per-bank free counts (39
+  levels), with +1.2 ps estimated after buffering and sizing. Every other
+  unit now meets the clock, the arbiter with +67.5 ps after its queues
+  gained a register for the count of waiting beats. A parallel lookup of the
+  buffer's tag state, tried on that path, made it worse (-216.4 ps) and was
+  dropped.
+- The layout of `hnt_tag_cpl` misses its goals (`make pnr`). With the
+  release RTL the router left 291 violations on M4 at a core of 30%, and
+  369 at 24%. At 30% with a placement density of 0.45 it routed with no
+  violation, and both equivalence checks pass, but two
+  registers of the completion check (`u_check.lane_q`, fed from the unit's
+  `seg_i` port with 30 % of the period as input delay) miss setup at the
+  slow corner by 15.9 ps. The other seven units meet every goal, unit by
+  unit on commits whose RTL and settings are those of the release
+  (`doc/implementation.rst`). Units are timed with 30 % port budgets, so
+  paths between units are timed only by `make synth`.
+- The gate-level random test (`gate_random_mixed_s11`) needs about six
+  hours on the netlist, past its hour, and ends at its time-out. Its short
+  variant `gate_random_short_s11` passed on the netlist of `30f8855` but was
+  not run again on the release netlist.
+- `make coverage` runs outside CI. With coverage beside the other targets,
+  CI could not be shown to finish in about 15 minutes on the shared machine,
+  so it runs on the release commit (it took 559 s there on a quiet machine, while CI alone took 1,032 s under a load of about 20).
+- The arbiter's split into `hnt_tx_arb_out` and `hnt_tx_arb_drain` was not
+  proved equivalent to the arbiter before it: equivalence checking gave no
+  answer within 1,800 s, nor did the open tools. It rests on the unit and
+  top-level tests, the mutants and the proofs. The split of the write engine
+  was proved equal to its earlier RTL by the open tools (`doc/formal.rst`).
 - The arbiter and request unit proofs are bounded (depths 8 and 9 for the
   arbiter, 17 for the request unit), and no progress property is proved. The
   order proof of the request unit has no function reset or configuration
   change.
+- The completion log's write buffer is argued to hold at most 11 of its 16
+  lines, and an assertion checks that it never overflows. The Murphi model
+  of the bank rule runs at three banks of two lines, and the rule's closed
+  form for the three fullest banks is checked by an assertion in simulation
+  rather than by the model. The rule's lag on releases lowered the random tag
+  order receive figure from 46.8 to 45.2 bytes per cycle.
+- Read data has one ready for the four streams, so the application cannot
+  hold one stream while reading another. Streams are independent in order
+  only (no stream waits for another's completions).
 - The arbiter never pairs a posted write with a message in one beat, and the
   posted queue reads one beat per cycle, so two short posted TLPs pair only
   from prefetched beats.
@@ -165,5 +200,5 @@ and are listed in `dv/known_failures.txt`.
   queued, so completion credits withheld by the link partner can delay it
   past 512 cycles. The requirement counts with credits flowing, and no test
   measures the withheld case.
-- The design grew to about 483,000 cells. A third of the gates are in the
+- The design is about 482,000 cells. A third of the gates are in the
   completion log's line store, which drains up to four lines a cycle.
