@@ -136,10 +136,13 @@ three times with the release RTL, each with ``PNR_CORES`` 4 or 8.
      - -15.9 (2 endpoints)
      - +6.3
 
-The last settings are kept, being the nearest to the goals. The two failing
-endpoints are ``u_check.lane_q`` registers fed from the unit's ``seg_i``
-port, which carries 30% of the period as input delay, so the lower density
-lengthened a port path rather than a path inside the unit.
+The last settings are kept, being the nearest to the goals. That run was
+made from a tree whose ``rtl/``, ``syn/`` and ``tools/`` equal those of
+b1d9d1f. The two failing endpoints are ``u_check.lane_q`` registers fed from
+the unit's ``seg_i`` port, which carries 30% of the period as input delay.
+The same registers fail the unit's synthesis before layout, so we read the
+miss as the lower density lengthening a port path, not a path inside the
+unit. The 24% layout gave +40.0 ps on the same corner.
 
 Slacks are in picoseconds after routing, with parasitics extracted from the
 routed wires. Cells are those of the unit's synthesis, and area is that of
