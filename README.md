@@ -121,7 +121,7 @@ The requirement is in the third column.
 | BAR read latency, last receive beat to first completion beat, less the target's own latency | 9 cycles | at most 10 | `make test` (`bar_latency`) |
 | Worst configuration acknowledge under full traffic | 80 cycles | at most 512 | `make test` (`tx_reconfig_under_load`; `reconfig_latency` 72) |
 | Whole suite | 184 passed, 0 failed, no listed known failure failed | every test passes | `make test` |
-| CI on a clean clone with an empty HOME | passed in 1,032 s (lint 27 s, elab 3 s, formal 532 s, mutants 369 s, test 101 s) under a load of about 20 on 8 cores | about 15 minutes | `.ci/run` |
+| CI on a clean clone with an empty HOME | passed in 788 s at `e98a07c` on a quiet 8-core machine (lint 13 s, elab 1 s, formal 263 s, mutants 387 s, test 124 s), and in 1,032 s at `cef0611` under a load of about 20 | about 15 minutes | `.ci/run` |
 | Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed, at `cef0611` | every seed passes | `make regress` |
 | Mutants | 30 rows: 26 killed, 3 proved equivalent (m17, m31, m33), 1 survivor waived (m05) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL | 99.4 % of lines (3,445 of 3,466), 97.2 % of branches (1,464 of 1,506), all 26 cover points hit, from all 184 tests, at `1b39298` | 90 % | `make coverage` |
