@@ -13,6 +13,7 @@ package hnt_dll_pkg;
   localparam int unsigned SeqW = 12;
   localparam int unsigned MaxUnacked = 2048;
   localparam int unsigned TlpLenW = 11;  // TLP length in DWs on the PHY ports, LCRC included
+  localparam int unsigned LcrcLatency = 3;  // cycles through the LCRC unit
 
   // REPLAY RING
   localparam int unsigned RingLanes = 512;
