@@ -35,3 +35,26 @@ synth:
 		$(foreach unit,$(SYNTH_UNITS),-unit $(unit)) \
 		2>&1 | tee $(SYNTH_DIR)/synth.log
 	set -o pipefail; python3 syn/timing_report.py --require-met $(SYNTH_DIR) | tee $(SYNTH_DIR)/timing.txt
+
+# Huntite-DLL, the same flow on its own top and file list
+SYNTH_DLL_DIR ?= $(BUILD)/synth-dll
+SYNTH_DLL_UNITS = u_ctl u_rx_dllp u_fc u_tx_frame u_lcrc_tx u_replay u_lcrc_rx u_rx_check u_tx_mux
+
+synth-dll:
+	rm -rf $(SYNTH_DLL_DIR)
+	mkdir -p $(SYNTH_DLL_DIR)
+	set -o pipefail; $(SYNTH_CMD) tools/synth.tcl \
+		-top $(DLL_TOP) \
+		-f $(DLL_MACRO_F) \
+		-sdc $(SYNTH_SDC) \
+		-out $(SYNTH_DLL_DIR) \
+		-threads $(SYNTH_THREADS) \
+		-memory_limit $(SYNTH_MEMORY_LIMIT) \
+		-reset rst_n \
+		$(foreach lib,$(SYNTH_LIBS),-lib $(lib)) \
+		$(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+		$(foreach macro,$(SYNTH_MACROS),-blackbox $(macro)) \
+		$(foreach unit,$(SYNTH_DLL_UNITS),-unit $(unit)) \
+		2>&1 | tee $(SYNTH_DLL_DIR)/synth.log
+	set -o pipefail; python3 syn/timing_report.py --require-met $(SYNTH_DLL_DIR) \
+		--units $(SYNTH_DLL_UNITS) | tee $(SYNTH_DLL_DIR)/timing.txt

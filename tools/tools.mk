@@ -3,6 +3,7 @@
 SIM_RUN := $(CURDIR)/tools/sim_run.sh
 
 ELAB_CMD = gatesyn lint --top hnt_top --rules chip --no-latches --check-all
+ELAB_DLL_CMD = gatesyn lint --top hnt_dll_top --rules chip --no-latches --check-all
 SYNTH_CMD = gatesyn
 EQ_CMD = eqcheck
 
