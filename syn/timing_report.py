@@ -5,7 +5,7 @@ import re
 import sys
 from pathlib import Path
 
-UNITS = (
+units = UNITS = (
     "u_rx_parse",
     "u_rx_fc",
     "u_completer",
@@ -133,7 +133,7 @@ def read_paths(path):
 
 def unit_of(name):
     prefix = name.split(".", 1)[0]
-    if prefix in UNITS:
+    if prefix in units:
         return prefix
     return "top" if "." in name or "$" in name else "port"
 
@@ -183,13 +183,18 @@ def check_totals(summary, endpoints):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Timing summary of a synthesis run of hnt_top.")
+    global units
+    parser = argparse.ArgumentParser(description="Timing summary of a synthesis run.")
     parser.add_argument("folder", type=Path, help="folder of the synthesis reports")
     parser.add_argument("--worst", type=int, default=10, help="failing registers to list (10)")
     parser.add_argument(
         "--require-met", action="store_true", help="exit with 1 if any endpoint fails"
     )
+    parser.add_argument(
+        "--units", nargs="+", default=list(UNITS), help="unit instances (those of hnt_top)"
+    )
     args = parser.parse_args()
+    units = tuple(args.units)
 
     summary = read_summary(args.folder / "summary.rpt")
     endpoints = read_endpoints(args.folder / "endpoints.rpt")
@@ -227,7 +232,7 @@ def main():
     ):
         print()
         print(title)
-        for unit in UNITS:
+        for unit in units:
             name = f"{prefix}{unit}.rpt"
             paths = read_paths(args.folder / name)
             if len(paths) != 1:
