@@ -1,4 +1,4 @@
-# Huntite-TL build and check targets.
+# Huntite-TL and Huntite-DLL build and check targets.
 
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
@@ -6,6 +6,11 @@ BUILD ?= build
 TOP := hnt_top
 RTL_F := rtl/hnt_top.f
 RTL_MACRO_F := rtl/hnt_top_macros.f
+DLL_TOP := hnt_dll_top
+DLL_F := rtl/hnt_dll_top.f
+DLL_MACRO_F := rtl/hnt_dll_top_macros.f
+DLL_TEST_LISTS := $(sort $(wildcard dv/dll/unit/*/tests.txt)) $(wildcard dv/dll/tests.txt dv/dll/tests_extra.txt)
+DLL_KNOWN := $(wildcard dv/dll/known_failures.txt)
 TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt dv/tests/review.txt dv/tests/review2.txt dv/tests/tx.txt)
 
 include tools/tools.mk
@@ -21,7 +26,7 @@ include tools/gatesim.mk
 
 TEST_LISTS += $(wildcard dv/tests/log.txt)
 
-.PHONY: all ci ci-checks ci-coverage lint test elab coverage formal mutants model model-deps synth pnr gatesim clean
+.PHONY: all ci ci-checks ci-coverage lint test test-dll elab coverage formal mutants model model-deps synth synth-dll pnr gatesim clean
 
 all: ci
 
@@ -29,7 +34,7 @@ all: ci
 # The targets run one after another and each prints its time. With
 # CI_COVERAGE=1, coverage runs beside them on CI_COVERAGE_JOBS cores, because
 # the build of its top-level model is the longest single step.
-CI_COVERAGE ?= 0
+CI_COVERAGE ?= 1
 CI_COVERAGE_JOBS ?= 4
 CI_TARGETS := lint elab formal mutants test
 
@@ -60,14 +65,27 @@ lint:
 	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_MACRO_F) --top-module $(TOP)
 	slang --quiet -F $(RTL_F) --top $(TOP)
 	slang --quiet -F $(RTL_MACRO_F) --top $(TOP)
+	verilator --lint-only -Wall lint/verilator.vlt -F $(DLL_F) --top-module $(DLL_TOP)
+	verilator --lint-only -Wall lint/verilator.vlt -F $(DLL_MACRO_F) --top-module $(DLL_TOP)
+	slang --quiet -F $(DLL_F) --top $(DLL_TOP)
+	slang --quiet -F $(DLL_MACRO_F) --top $(DLL_TOP)
 
 # TESTS
+# Both blocks run in one call, with one list of known failures.
 test:
-	SIM_RUN=$(SIM_RUN) dv/run_tests.sh $(BUILD)/test dv/known_failures.txt $(TEST_LISTS)
+	mkdir -p $(BUILD)
+	cat dv/known_failures.txt $(DLL_KNOWN) > $(BUILD)/known_failures.txt
+	SIM_RUN=$(SIM_RUN) dv/run_tests.sh $(BUILD)/test $(BUILD)/known_failures.txt $(TEST_LISTS) $(DLL_TEST_LISTS)
+
+test-dll:
+	mkdir -p $(BUILD)
+	cat dv/known_failures.txt $(DLL_KNOWN) > $(BUILD)/known_failures.txt
+	SIM_RUN=$(SIM_RUN) dv/run_tests.sh $(BUILD)/test-dll $(BUILD)/known_failures.txt $(DLL_TEST_LISTS)
 
 # ELABORATION BY SYNTHESIS
 elab:
 	$(ELAB_CMD) -F $(RTL_F)
+	$(ELAB_DLL_CMD) -F $(DLL_F)
 
 # The protocol models need rumur, a Debian package
 model: model-deps
