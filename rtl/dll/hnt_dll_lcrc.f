@@ -1,0 +1,2 @@
+hnt_dll_lcrc_pkg.sv
+hnt_dll_lcrc.sv
