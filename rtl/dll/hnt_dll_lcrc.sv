@@ -30,12 +30,12 @@ module hnt_dll_lcrc
     return result;
   endfunction
 
-  // The register over a variable number of zero DWs, one product per count
-  function automatic crc_t advance_dw(dw_count_t dws, crc_t state);
+  // The register over Base plus a variable number of zero DWs, one product per count
+  function automatic crc_t advance_dw(int unsigned base, dw_count_t dws, crc_t state);
     crc_t products[FullDw+1];
     crc_t result;
     for (int unsigned count = 0; count <= FullDw; count++) begin
-      products[count] = advance(LcrcStepRows[count], state);
+      products[count] = advance(LcrcStepRows[base+count], state);
     end
     result = products[FullDw];
     for (int unsigned count = 0; count < FullDw; count++) begin
@@ -122,8 +122,8 @@ module hnt_dll_lcrc
   end
 
   // STAGE 2: LANE CONTRIBUTIONS
-  // Seeds of starting lanes are advanced here as well, so the fold picks them
-  // without a product.
+  // Seeds of starting lanes are advanced to the end of their lane here, and the
+  // lane 0 seed also over a full lane 0 and lane 1, so the fold only picks them.
   crc_t [DllLanes-1:0] contribution;
 
   for (genvar lane = 0; lane < DllLanes; lane++) begin : g_contribution
@@ -135,9 +135,8 @@ module hnt_dll_lcrc
   logic      [DllLanes-1:0] s2_member_q;
   dw_count_t [DllLanes-1:0] s2_covered_q;
   crc_t      [DllLanes-1:0] s2_contribution_q;
-  crc_t      [DllLanes-1:0] s2_seed_q;
-  crc_t      [DllLanes-1:0] s2_seed_full_q;  // seed over one full lane
-  crc_t                     s2_seed_two_q;  // lane 0 seed over two full lanes
+  crc_t      [DllLanes-1:0] s2_seed_end_q;  // seed over the lane's covered DWs
+  crc_t                     s2_seed_pair_q;  // lane 0 seed over lane 0 and lane 1
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,28 +153,29 @@ module hnt_dll_lcrc
     s2_member_q       <= s1_member_q;
     s2_covered_q      <= s1_covered_q;
     s2_contribution_q <= contribution;
-    s2_seed_q         <= s1_seed_q;
     for (int unsigned lane = 0; lane < DllLanes; lane++) begin
-      s2_seed_full_q[lane] <= advance(LcrcStepRows[FullDw], s1_seed_q[lane]);
+      s2_seed_end_q[lane] <= advance_dw(0, s1_covered_q[lane], s1_seed_q[lane]);
     end
-    s2_seed_two_q <= advance(LcrcStepRows[2*FullDw], s1_seed_q[0]);
+    s2_seed_pair_q <= advance_dw(FullDw, s1_covered_q[1], s1_seed_q[0]);
   end
 
   // STAGE 3: STATE FOLD
-  // Only the running register and the products over one or two full lanes sit
-  // in the loop. The end values below leave through the output registers.
+  // Only the running register and its products over one or two full lanes sit
+  // in the loop. Every end value is one product away from a register, and the
+  // part of lane 1 that comes from lane 0 data is formed beside the state path.
   crc_t                run_q;  // register after the last covered DW of the open packet
   crc_t                run_d;
-  crc_t                pair_contribution;  // both lanes, zero seed
-  crc_t [DllLanes-1:0] prefix;  // register ahead of each lane
-  crc_t                after_full;  // register after a full lane 0
+  crc_t                pair_contribution;  // both full lanes, zero seed
+  crc_t                carry;  // lane 0 data advanced over the covered DWs of lane 1
   crc_t [DllLanes-1:0] crc_end;  // register after each lane's covered DWs
   logic [DllLanes-1:0] start;
   logic [DllLanes-1:0] ends;
+  logic [DllLanes-1:0] open_on;  // the lane is inside its packet and not its end
 
   for (genvar lane = 0; lane < DllLanes; lane++) begin : g_flags
-    assign start[lane] = s2_valid_q[lane] && s2_member_q[lane] && s2_lane_q[lane].sop;
-    assign ends[lane]  = s2_valid_q[lane] && s2_member_q[lane] && s2_lane_q[lane].eop;
+    assign start[lane]   = s2_valid_q[lane] && s2_member_q[lane] && s2_lane_q[lane].sop;
+    assign ends[lane]    = s2_valid_q[lane] && s2_member_q[lane] && s2_lane_q[lane].eop;
+    assign open_on[lane] = s2_valid_q[lane] && s2_member_q[lane] && !s2_lane_q[lane].eop;
   end
 
   assign pair_contribution = advance(
@@ -184,17 +184,17 @@ module hnt_dll_lcrc
 
   always_comb begin
     run_d = run_q;
-    if (s2_valid_q[1] && s2_member_q[1] && !s2_lane_q[1].eop) begin
+    if (open_on[1]) begin
       if (start[1]) begin
-        run_d = s2_seed_full_q[1] ^ s2_contribution_q[1];
+        run_d = s2_seed_end_q[1] ^ s2_contribution_q[1];
       end else if (start[0]) begin
-        run_d = s2_seed_two_q ^ pair_contribution;
+        run_d = s2_seed_pair_q ^ pair_contribution;
       end else begin
         run_d = advance(LcrcStepRows[2*FullDw], run_q) ^ pair_contribution;
       end
-    end else if (s2_valid_q[0] && s2_member_q[0] && !s2_lane_q[0].eop && !s2_valid_q[1]) begin
+    end else if (open_on[0]) begin
       if (start[0]) begin
-        run_d = s2_seed_full_q[0] ^ s2_contribution_q[0];
+        run_d = s2_seed_end_q[0] ^ s2_contribution_q[0];
       end else begin
         run_d = advance(LcrcStepRows[FullDw], run_q) ^ s2_contribution_q[0];
       end
@@ -202,11 +202,19 @@ module hnt_dll_lcrc
   end
 
   // END VALUES
-  assign prefix[0]  = start[0] ? s2_seed_q[0] : run_q;
-  assign crc_end[0] = advance_dw(s2_covered_q[0], prefix[0]) ^ s2_contribution_q[0];
-  assign after_full = advance(LcrcStepRows[FullDw], prefix[0]) ^ s2_contribution_q[0];
-  assign prefix[1]  = start[1] ? s2_seed_q[1] : after_full;
-  assign crc_end[1] = advance_dw(s2_covered_q[1], prefix[1]) ^ s2_contribution_q[1];
+  assign carry = advance_dw(0, s2_covered_q[1], s2_contribution_q[0]);
+
+  always_comb begin
+    crc_end[0] = start[0] ? s2_seed_end_q[0] : advance_dw(0, s2_covered_q[0], run_q);
+    crc_end[0] = crc_end[0] ^ s2_contribution_q[0];
+    if (start[1]) begin
+      crc_end[1] = s2_seed_end_q[1];
+    end else begin
+      crc_end[1] = start[0] ? s2_seed_pair_q : advance_dw(FullDw, s2_covered_q[1], run_q);
+      crc_end[1] = crc_end[1] ^ carry;
+    end
+    crc_end[1] = crc_end[1] ^ s2_contribution_q[1];
+  end
 
   // OUTPUT
   lane_t [DllLanes-1:0] out_lane_d;
