@@ -448,7 +448,10 @@ transfer until its end beat's transfer.
   replay is pending or running, while the replay buffer lacks room for a TLP
   of ``mps`` payload with header and LCRC beside what is already on its way,
   while ``(NEXT_TRANSMIT_SEQ - (ACKD_SEQ + 1)) mod 4096`` is 2,048 or more,
-  and while a start is held inside.
+  and while a start is held inside. Because every TLP takes at least one of
+  the replay buffer's 512 lanes, the buffer limits the unacknowledged TLPs to
+  fewer than 512 before the 2,048 rule can apply. The rule is kept as the
+  PCIe specification states it.
 
 A beat presented under ``tx_wait`` is neither taken nor dropped. No beat is
 taken twice. A TLP taken in DL_Up is sent whole, unless the link goes down.
@@ -588,10 +591,12 @@ bits for headers and 12, 14 or 16 bits for data, in credits equal to the
 field times the scale. Without it the scale fields are ignored and the scale
 is 1.
 
-The block counts CREDITS_CONSUMED per type at full width when it takes a
-TLP's start from the TL (one header credit, and ``ceil(Length / 4)`` data
-credits for a TLP with data), never at the PHY port, so a replay does not
-count again. The TL is given
+The block counts CREDITS_CONSUMED per type at full width when it lets a TLP
+start and gives it its sequence number (one header credit, and
+``ceil(Length / 4)`` data credits for a TLP with data), never at the PHY
+port, so a replay does not count again. A start held inside (one taken in the
+beat that ends the TLP before it) is counted when it is let go, not at its
+transfer. The TL is given
 
 ``fc_limit = (consumed + min((limit - consumed) mod 2^W, M)) mod 2^n``
 
@@ -611,8 +616,9 @@ Own credits and UpdateFC
 
 The block advertises ``fc_alloc`` with scale 01b when Scaled Flow Control is
 active and 00b otherwise. InitFC1 and InitFC2 carry ``fc_alloc`` as it is
-when each DLLP is formed. ``fc_update_ack`` answers ``fc_update_req`` within
-4 cycles at any time outside ``rst_n``. In DL_Active each acknowledge sends an
+when each DLLP is formed. ``fc_update_ack`` answers ``fc_update_req`` at any
+time outside ``rst_n``, in the first cycle the request is high or in one of
+the four cycles after it. In DL_Active each acknowledge sends an
 UpdateFC for each type whose ``fc_alloc`` fields differ from those last
 advertised, P first, then NP, then Cpl.
 
@@ -655,7 +661,8 @@ Errors
      - Flow Control Protocol Error
      - uncorrectable
 
-None of them stops the block. An error inside a packet never splits or merges
+None of them stops the block. Bad DLLP is reported for every DLLP with a bad
+CRC that the PHY delivers, in every link state. An error inside a packet never splits or merges
 packets at the TL. DLLPs with a good CRC whose type is reserved, for another
 VC, power management, vendor-specific or NOP are dropped with no event.
 
@@ -719,13 +726,53 @@ Where events meet
    * - A NAK due and an Ack due
      - The Nak is sent, and it covers the Ack.
    * - Link down and a TLP end at the TL
-     - The end beat is presented only if the link was up when its LCRC was
-       checked. Otherwise the closing beat ends the TLP.
+     - The end beat is presented if it falls due before the cycle
+       ``fc_link_up`` falls. Otherwise the closing beat ends the TLP, and the
+       TLP is lost at the TL even if it was accepted (link down clears the
+       Ack state that it moved).
    * - ``cfg_req`` during link down or in the first cycle after ``rst_n``
      - Accepted as at any other time.
    * - ``fc_update_req`` outside DL_Active
      - Acknowledged. The new values go out in the next InitFC DLLPs, and no
        UpdateFC is sent for them.
+
+Measured figures
+----------------
+
+The testbench counts the block's figures as follows, each with
+``phy_tx_ready`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted
+     - Limit
+   * - Transmit rate
+     - Payload bytes of first transmissions on the PHY transmit port, divided
+       by the cycles from the transfer of the run's first start beat to that
+       of its last end beat, with the TL presenting 4 KB of writes at MPS 256
+       back to back from one start byte, and Acks returned 300 cycles after
+       each TLP. The worst start byte of 0 to 63 counts.
+     - at least 40 bytes a cycle
+   * - Receive rate
+     - Payload bytes of completions delivered to the TL, divided by the cycles
+       from the first to the last TL beat, with 64-byte completions arriving
+       back to back at two starts per beat.
+     - at least 40 bytes a cycle
+   * - Replay start
+     - Cycles from the Nak on the DLLP port to the first replayed lane on the
+       PHY transmit port, less the cycles spent finishing a TLP in progress.
+     - at most 16
+   * - Receive latency
+     - Cycles from the PHY beat holding a TLP's LCRC to the TL beat holding its
+       end.
+     - at most 8
+   * - Nak latency
+     - Cycles from the PHY beat holding a bad TLP's LCRC to its Nak on the PHY
+       transmit port, less the cycles spent finishing a transmit TLP in
+       progress.
+     - at most 16
 
 Departures
 ----------
