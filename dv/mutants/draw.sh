@@ -8,10 +8,32 @@ for tool in openssl shuf awk; do
 done
 
 here=dv/mutants
-table=$here/table.tsv
-seed=huntite-tl-mutants
 rows=30
 per_unit=3
+
+# BLOCK
+# Each block has its own table, seed, ids and test lists. BLOCK=dll draws the
+# data link layer's rows.
+case ${BLOCK:-tl} in
+  tl)
+    table=$here/table.tsv
+    seed=huntite-tl-mutants
+    prefix=m
+    unit_lists=(rtl/*/*.f)
+    test_lists=(dv/unit/*/tests.txt dv/tests/tests.txt)
+    ;;
+  dll)
+    table=$here/dll_table.tsv
+    seed=huntite-dll-mutants
+    prefix=d
+    unit_lists=(rtl/dll/hnt_dll_*.f)
+    test_lists=(dv/dll/unit/*/tests.txt dv/dll/tests.txt)
+    ;;
+  *)
+    echo "unknown BLOCK ${BLOCK}" >&2
+    exit 1
+    ;;
+esac
 
 # Fixed byte stream for shuf, one per name, so that each draw repeats exactly.
 stream() {
@@ -20,16 +42,22 @@ stream() {
 
 # UNITS AND THEIR TESTS
 units=()
-for list in rtl/*/*.f; do
+for list in "${unit_lists[@]}"; do
   case $list in
-    rtl/common/* | rtl/macros/*) continue ;;
+    rtl/common/* | rtl/macros/* | rtl/dll/hnt_dll.f) continue ;;
   esac
+  [ "${BLOCK:-tl}" = dll ] || [ "${list#rtl/dll/}" = "$list" ] || continue
   units+=("$(basename "$list" .f)")
 done
 
+# A unit without a test bench of its own is caught by the block's first
+# random top-level test.
 unit_test() {
   local tests
-  tests=$(cat dv/unit/*/tests.txt dv/tests/tests.txt | grep -v -E '^\s*(#|$)' | awk -v u="$1" '$3 == u')
+  tests=$(cat "${test_lists[@]}" | grep -v -E '^\s*(#|$)' | awk -v u="$1" '$3 == u')
+  if [ -z "$tests" ] && [ "${BLOCK:-tl}" = dll ]; then
+    tests=$(cat "${test_lists[@]}" | grep -v -E '^\s*(#|$)' | awk '$3 == "hnt_dll_top"')
+  fi
   { grep -m 1 -E '^\S*random' <<<"$tests" || head -n 1 <<<"$tests"; } | awk '{ print $1 }'
 }
 
@@ -37,7 +65,7 @@ unit_test() {
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 for unit in "${units[@]}"; do
-  list=$(ls rtl/*/"$unit".f)
+  list=$(ls rtl/*/"$unit".f | head -n 1)
   dir=$(dirname "$list")
   for file in $(grep -v -E '^\s*(-|#|$)' "$list"); do
     awk -v unit="$unit" -v path="$dir/$file" -f $here/candidates.awk $here/operators.tsv "$dir/$file"
@@ -69,8 +97,8 @@ if [ "${1:-}" = --add ]; then
   [ -f "$table" ] || { echo "no table to add to" >&2; exit 1; }
   # Ids of rows that left the table stay retired, so an id is never reused.
   last=$({ tail -n +2 "$table" | cut -f1; cut -d ' ' -f1 "$here/retired.txt" 2>/dev/null; } |
-    sed 's/^m//' | sort -n | tail -n 1)
-  id=$(printf 'm%02d' $((10#$last + 1)))
+    sed "s/^$prefix//" | sort -n | tail -n 1)
+  id=$(printf '%s%02d' "$prefix" $((10#$last + 1)))
   while IFS= read -r line; do
     key=$(cut -f2,5 <<<"$line")
     if ! cut -f3,6 "$table" | grep -q -x -F "$key"; then
@@ -139,7 +167,7 @@ done >"$picked"
   id=0
   while IFS= read -r line; do
     id=$((id + 1))
-    row "$(printf 'm%02d' $id)" "$line"
+    row "$(printf '%s%02d' "$prefix" $id)" "$line"
   done <"$picked"
 } >"$table.new"
 mv "$table.new" "$table"

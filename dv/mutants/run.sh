@@ -25,9 +25,26 @@ case ${outdir%/} in
   "" | . | .. | / | rtl | dv) usage ;;
 esac
 
-export TABLE=dv/mutants/table.tsv
-enabled=dv/mutants/enabled_units.txt
-waivers=dv/mutants/waivers.txt
+# BLOCK=dll runs the data link layer's table.
+case ${BLOCK:-tl} in
+  tl)
+    export TABLE=dv/mutants/table.tsv
+    enabled=dv/mutants/enabled_units.txt
+    waivers=dv/mutants/waivers.txt
+    test_lists=(dv/unit/*/tests.txt dv/tests/tests.txt)
+    ;;
+  dll)
+    export TABLE=dv/mutants/dll_table.tsv
+    enabled=dv/mutants/dll_enabled_units.txt
+    waivers=dv/mutants/dll_waivers.txt
+    test_lists=(dv/dll/unit/*/tests.txt dv/dll/tests.txt dv/dll/tests_extra.txt)
+    ;;
+  *)
+    echo "mutants: unknown BLOCK ${BLOCK}"
+    echo "0 killed, 0 survived"
+    exit 1
+    ;;
+esac
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-120}
 export PROOF_TIMEOUT=${PROOF_TIMEOUT:-1800}
 export PROOF_JOBS=${PROOF_JOBS:-4}
@@ -75,7 +92,7 @@ export SOURCES=$sources
 
 # Columns of a test line: name top dut filelist seed plusargs.
 test_line() {
-  cat dv/unit/*/tests.txt dv/tests/tests.txt | grep -v -E '^\s*(#|$)' | awk -v t="$1" '$1 == t' | head -n 1
+  cat "${test_lists[@]}" 2>/dev/null | grep -v -E '^\s*(#|$)' | awk -v t="$1" '$1 == t' | head -n 1
 }
 
 # Runs one test in a copy; prints pass, fail, timeout or no-build.
