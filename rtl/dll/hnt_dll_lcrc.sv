@@ -290,12 +290,6 @@ module hnt_dll_lcrc
     assert property (in_valid_i[1] |-> member[1]);
     no_check_result :
     assert property (out_crc_ok_o == '0);
-    crc_slot_empty :
-    assert property (in_valid_i[0] && member[0] && in_lane_i[0].eop
-                     |-> in_lane_i[0].data[in_lane_i[0].eop_dw*DllDwW+:DllDwW] == '0);
-    crc_slot_empty_lane1 :
-    assert property (in_valid_i[1] && member[1] && in_lane_i[1].eop
-                     |-> in_lane_i[1].data[in_lane_i[1].eop_dw*DllDwW+:DllDwW] == '0);
   end else begin : g_check_checks
     pass_through :
     assert property (out_valid_o[0] |-> out_lane_o[0] == $past(in_lane_i[0], LcrcLatency));

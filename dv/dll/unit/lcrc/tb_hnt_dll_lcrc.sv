@@ -115,6 +115,7 @@ module tb_hnt_dll_lcrc;
     dw_t           crc;
     hnt_dll_lane_t lane;
     hnt_dll_lane_t expected;
+    bit            junk;
     length = random_length();
     seq    = $urandom();
     for (int dw = 0; dw < length; dw++) begin
@@ -122,6 +123,7 @@ module tb_hnt_dll_lcrc;
     end
     crc   = lcrc_bitserial(seq, dws, length);
     lanes = (length + 1 + DllLaneDw - 1) / DllLaneDw;
+    junk  = ($urandom_range(0, 3) == 0);
     for (int index = 0; index < lanes; index++) begin
       lane = '0;
       for (int dw = 0; dw < DllLaneDw; dw++) begin
@@ -129,6 +131,9 @@ module tb_hnt_dll_lcrc;
         position = index * DllLaneDw + dw;
         if (position < length) begin
           lane.data[dw*DllDwW+:DllDwW] = dws[position];
+        end else if (junk) begin
+          // The LCRC slot is replaced whatever it holds, and DWs after it pass.
+          lane.data[dw*DllDwW+:DllDwW] = random_dw();
         end
       end
       lane.sop = (index == 0);
