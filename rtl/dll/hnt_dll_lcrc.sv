@@ -285,9 +285,9 @@ module hnt_dll_lcrc
     slot_order :
     assert property (in_valid_i[1] |-> in_valid_i[0]);
     no_idle_lane :
-    assert property (in_valid_i[0] |-> member[0]);
+    assert property (s1_valid_q[0] |-> s1_member_q[0]);
     no_idle_lane1 :
-    assert property (in_valid_i[1] |-> member[1]);
+    assert property (s1_valid_q[1] |-> s1_member_q[1]);
     no_check_result :
     assert property (out_crc_ok_o == '0);
   end else begin : g_check_checks

@@ -282,21 +282,24 @@ module tb_hnt_dll_lcrc;
   int rx_in_packet;
 
   task automatic drive_next();
-    int               lanes;
-    hnt_dll_rx_lane_t idle;
+    int                              lanes;
+    hnt_dll_rx_lane_t                idle;
+    hnt_dll_lane_t    [DllLanes-1:0] tx_lanes;
     applied = '{default: '0};
+    tx_lanes = '0;
 
     // Transmit: zero, one or two logical lanes, also inside a TLP
-    lanes   = $urandom_range(0, 9);
-    lanes   = (lanes < 2) ? 0 : ((lanes < 4) ? 1 : 2);
+    lanes = $urandom_range(0, 9);
+    lanes = (lanes < 2) ? 0 : ((lanes < 4) ? 1 : 2);
     for (int lane = 0; lane < lanes; lane++) begin
       if (tx_queue.size() == 0) begin
         make_tx_tlp();
       end
       applied.valid[lane]   = 1'b1;
       applied.tx_lane[lane] = tx_expect_queue.pop_front();
-      tx_in_lane[lane] <= tx_queue.pop_front();
+      tx_lanes[lane]        = tx_queue.pop_front();
     end
+    tx_in_lane <= tx_lanes;
     if (applied.valid == 2'b11 && applied.tx_lane[0].eop && applied.tx_lane[1].eop) begin
       tx_ends_pair++;
     end
