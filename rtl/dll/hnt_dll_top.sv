@@ -217,6 +217,7 @@ module hnt_dll_top
       .rst_n            (core_rst_n),
       .cfg_i            (cfg_now),
       .link_reset_i     (link_reset),
+      .dl_active_i      (dl_active),
       .phy_recovery_i   (phy_recovery),
       .in_valid_i       (crc_tx_valid),
       .in_lane_i        (crc_tx_lane),
