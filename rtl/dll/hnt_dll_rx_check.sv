@@ -78,8 +78,25 @@ module hnt_dll_rx_check
   hnt_dll_seq_t    [DllLanes-1:0] lane_seq;  // sequence number of the lane's TLP
   hnt_dll_tlp_cr_t [DllLanes-1:0] lane_cr;
   hnt_dll_tlp_cr_t [DllLanes-1:0] sop_cr;
+  hnt_dll_seq_t    [DllLanes-1:0] distance;  // NEXT_RCV_SEQ - seq before lane 0
+  hnt_dll_seq_t    [DllLanes-1:0] distance_next;  // the same after one acceptance
+  hnt_dll_seq_t    [DllLanes-1:0] sop_distance;
+  hnt_dll_seq_t    [DllLanes-1:0] sop_distance_next;
+  hnt_dll_seq_t                   open_distance;
+  hnt_dll_seq_t                   open_distance_next;
+  hnt_dll_seq_t                   nrs_q;  // NEXT_RCV_SEQ
 
-  assign beat = in_valid_i[0];
+  assign beat               = in_valid_i[0];
+
+  // Distances to NEXT_RCV_SEQ are formed for every source of a sequence number
+  // beside the framing, which then only selects.
+  assign open_distance      = nrs_q - open_seq_q;
+  assign open_distance_next = nrs_q - open_seq_q + hnt_dll_seq_t'(1);
+
+  for (genvar lane = 0; lane < DllLanes; lane++) begin : g_sop_distance
+    assign sop_distance[lane]      = nrs_q - in_lane_i[lane].seq;
+    assign sop_distance_next[lane] = nrs_q - in_lane_i[lane].seq + hnt_dll_seq_t'(1);
+  end
 
   for (genvar lane = 0; lane < DllLanes; lane++) begin : g_sop_cr
     assign sop_cr[lane] = tlp_credits(in_lane_i[lane].data[DllDwW-1:0]);
@@ -90,29 +107,39 @@ module hnt_dll_rx_check
     logic carry_live;
     hnt_dll_seq_t carry_seq;
     hnt_dll_tlp_cr_t carry_cr;
-    carry      = open_q;
-    carry_live = open_live_q;
-    carry_seq  = open_seq_q;
-    carry_cr   = open_cr_q;
+    hnt_dll_seq_t carry_distance;
+    hnt_dll_seq_t carry_distance_next;
+    carry               = open_q;
+    carry_live          = open_live_q;
+    carry_seq           = open_seq_q;
+    carry_cr            = open_cr_q;
+    carry_distance      = open_distance;
+    carry_distance_next = open_distance_next;
     for (int unsigned lane = 0; lane < DllLanes; lane++) begin
       sop[lane]    = beat && in_lane_i[lane].sop;
       active[lane] = beat && (in_lane_i[lane].sop || carry);
       eop[lane]    = active[lane] && in_lane_i[lane].eop;
       if (sop[lane]) begin
-        live[lane]     = up_now;
-        lane_seq[lane] = in_lane_i[lane].seq;
-        lane_cr[lane]  = sop_cr[lane];
+        live[lane]          = up_now;
+        lane_seq[lane]      = in_lane_i[lane].seq;
+        lane_cr[lane]       = sop_cr[lane];
+        distance[lane]      = sop_distance[lane];
+        distance_next[lane] = sop_distance_next[lane];
       end else begin
-        live[lane]     = active[lane] && carry_live;
-        lane_seq[lane] = carry_seq;
-        lane_cr[lane]  = carry_cr;
+        live[lane]          = active[lane] && carry_live;
+        lane_seq[lane]      = carry_seq;
+        lane_cr[lane]       = carry_cr;
+        distance[lane]      = carry_distance;
+        distance_next[lane] = carry_distance_next;
       end
-      lcrc_only[lane] = eop[lane] && !sop[lane] && (in_lane_i[lane].eop_dw == 3'd0);
-      short_tlp[lane] = eop[lane] && sop[lane] && (in_lane_i[lane].eop_dw == 3'd0);
-      carry           = active[lane] && !eop[lane];
-      carry_live      = live[lane];
-      carry_seq       = lane_seq[lane];
-      carry_cr        = lane_cr[lane];
+      lcrc_only[lane]     = eop[lane] && !sop[lane] && (in_lane_i[lane].eop_dw == 3'd0);
+      short_tlp[lane]     = eop[lane] && sop[lane] && (in_lane_i[lane].eop_dw == 3'd0);
+      carry               = active[lane] && !eop[lane];
+      carry_live          = live[lane];
+      carry_seq           = lane_seq[lane];
+      carry_cr            = lane_cr[lane];
+      carry_distance      = distance[lane];
+      carry_distance_next = distance_next[lane];
     end
   end
 
@@ -141,9 +168,7 @@ module hnt_dll_rx_check
 
   // TLP VERDICTS
   // Ends are decided in lane order, the second against the receive state the
-  // first one leaves. Both candidate distances of lane 1 are formed ahead of
-  // lane 0's outcome, which only selects.
-  hnt_dll_seq_t                nrs_q;  // NEXT_RCV_SEQ
+  // first one leaves, so lane 0's outcome selects between lane 1's distances.
   logic                        nak_scheduled_q;
   logic         [DllLanes-1:0] tlp_end;
   logic         [DllLanes-1:0] dropped;  // ended bad by the PHY
@@ -151,16 +176,12 @@ module hnt_dll_rx_check
   logic         [DllLanes-1:0] duplicate;
   logic         [DllLanes-1:0] bad_tlp;
   logic         [DllLanes-1:0] nak_new;
-  hnt_dll_seq_t [DllLanes-1:0] distance;  // NEXT_RCV_SEQ - seq before lane 0
-  hnt_dll_seq_t [DllLanes-1:0] distance_next;  // the same after one acceptance
   hnt_dll_seq_t                nrs_next;
   logic                        nak_scheduled_next;
 
   for (genvar lane = 0; lane < DllLanes; lane++) begin : g_distance
-    assign tlp_end[lane]       = eop[lane] && live[lane];
-    assign dropped[lane]       = in_lane_i[lane].bad || short_tlp[lane];
-    assign distance[lane]      = nrs_q - lane_seq[lane];
-    assign distance_next[lane] = nrs_q + hnt_dll_seq_t'(1) - lane_seq[lane];
+    assign tlp_end[lane] = eop[lane] && live[lane];
+    assign dropped[lane] = in_lane_i[lane].bad || short_tlp[lane];
   end
 
   always_comb begin
@@ -192,11 +213,23 @@ module hnt_dll_rx_check
     nak_scheduled_next = scheduled;
   end
 
+  hnt_dll_seq_t acknak_seq_q;  // NEXT_RCV_SEQ - 1
+  hnt_dll_seq_t acknak_seq_next;
+
   always_comb begin
     case (accept)
-      2'b11: nrs_next = nrs_q + hnt_dll_seq_t'(2);
-      2'b01, 2'b10: nrs_next = nrs_q + hnt_dll_seq_t'(1);
-      default: nrs_next = nrs_q;
+      2'b11: begin
+        nrs_next        = nrs_q + hnt_dll_seq_t'(2);
+        acknak_seq_next = acknak_seq_q + hnt_dll_seq_t'(2);
+      end
+      2'b01, 2'b10: begin
+        nrs_next        = nrs_q + hnt_dll_seq_t'(1);
+        acknak_seq_next = acknak_seq_q + hnt_dll_seq_t'(1);
+      end
+      default: begin
+        nrs_next        = nrs_q;
+        acknak_seq_next = acknak_seq_q;
+      end
     endcase
   end
 
@@ -406,7 +439,6 @@ module hnt_dll_rx_check
   end
 
   // RECEIVE SEQUENCE STATE
-  hnt_dll_seq_t acknak_seq_q;  // NEXT_RCV_SEQ - 1
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,7 +451,7 @@ module hnt_dll_rx_check
       nak_scheduled_q <= 1'b0;
     end else begin
       nrs_q           <= nrs_next;
-      acknak_seq_q    <= nrs_next - hnt_dll_seq_t'(1);
+      acknak_seq_q    <= acknak_seq_next;
       nak_scheduled_q <= nak_scheduled_next;
     end
   end

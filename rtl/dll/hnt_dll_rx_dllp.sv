@@ -77,8 +77,8 @@ module hnt_dll_rx_dllp
   end
 
   // OUTPUT REGISTERS
-  // Only the valid bits are reset. Fields load with a taken slot and are
-  // masked by its valid bit.
+  // Only the valid bits are reset. Fields load with every valid slot, which
+  // keeps the CRC check out of their enable, and are masked by the valid bit.
   logic          [DllDllpSlots-1:0] valid_q;
   hnt_dll_dllp_t [DllDllpSlots-1:0] slot_q;
   logic                             bad_q;
@@ -95,7 +95,7 @@ module hnt_dll_rx_dllp
 
   for (genvar index = 0; index < DllDllpSlots; index++) begin : g_out
     always_ff @(posedge clk) begin
-      if (slot_take[index]) begin
+      if (phy_dllp_valid_i[index]) begin
         slot_q[index] <= slot[index];
       end
     end
