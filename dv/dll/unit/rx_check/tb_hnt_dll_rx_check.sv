@@ -582,9 +582,14 @@ module tb_hnt_dll_rx_check;
     return expected;
   endfunction
 
+  // Each input is assigned once per call, whole, so every simulator updates
+  // the lanes together.
   task automatic drive_lanes(bit no_new);
-    bit idle_beat;
+    bit                              idle_beat;
+    hnt_dll_rx_lane_t [DllLanes-1:0] lanes;
+    logic             [DllLanes-1:0] crc_ok;
     idle_beat = ($urandom_range(99) < idle_pct);
+    crc_ok    = '0;
     for (int lane = 0; lane < DllLanes; lane++) begin
       hnt_dll_rx_lane_t value;
       value.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -595,7 +600,6 @@ module tb_hnt_dll_rx_check;
       value.seq = 12'($urandom);
       value.bad = 1'($urandom);
       value.crc_ok = 1'b0;
-      in_crc_ok[lane] <= 1'b0;
       if (!idle_beat) begin
         lane_c item;
         while (!no_new && lane_queue.size() < 4) queue_tlp();
@@ -618,29 +622,31 @@ module tb_hnt_dll_rx_check;
           if (item.eop) begin
             value.eop_dw = item.eop_dw;
             value.bad = item.tlp.phy_bad;
-            in_crc_ok[lane] <= item.tlp.phy_bad ? 1'($urandom) : !item.tlp.crc_bad;
+            crc_ok[lane] = item.tlp.phy_bad ? 1'($urandom) : !item.tlp.crc_bad;
           end
         end else begin
           value.data = item.data;
         end
       end
-      in_lane[lane]  <= value;
-      in_valid[lane] <= !idle_beat;
+      lanes[lane] = value;
     end
+    in_lane   <= lanes;
+    in_valid  <= {DllLanes{!idle_beat}};
+    in_crc_ok <= crc_ok;
     driven_valid = !idle_beat;
   endtask
 
   task automatic drive_idle();
+    hnt_dll_rx_lane_t [DllLanes-1:0] lanes;
     for (int lane = 0; lane < DllLanes; lane++) begin
-      hnt_dll_rx_lane_t value;
-      value      = '0;
-      value.data = {8{$urandom}};
-      value.sop  = 1'($urandom);
-      value.eop  = 1'($urandom);
-      in_lane[lane]   <= value;
-      in_valid[lane]  <= 1'b0;
-      in_crc_ok[lane] <= 1'b0;
+      lanes[lane]      = '0;
+      lanes[lane].data = {8{$urandom}};
+      lanes[lane].sop  = 1'($urandom);
+      lanes[lane].eop  = 1'($urandom);
     end
+    in_lane   <= lanes;
+    in_valid  <= '0;
+    in_crc_ok <= '0;
     driven_valid = 1'b0;
   endtask
 
