@@ -3,3 +3,7 @@
 lint_off -rule UNUSEDPARAM -file "*/hnt_pkg.sv"
 // Assertions disable on the asynchronous reset, which Verilator reads as a synchronous use of it.
 lint_off -rule SYNCASYNCNET
+// The DLL package serves every DLL unit, and each unit uses only some of its widths and encodings.
+lint_off -rule UNUSEDPARAM -file "*/hnt_dll_pkg.sv"
+// The DLL package's header-decoding function takes whole DWs and reads only some of their fields.
+lint_off -rule UNUSEDSIGNAL -file "*/hnt_dll_pkg.sv"

@@ -1,0 +1,1 @@
+hnt_dll_fc.sv
