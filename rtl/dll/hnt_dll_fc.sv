@@ -176,6 +176,19 @@ module hnt_dll_fc
   hdr_full_t  [Slots-1:0]      slot_hdr;
   data_full_t [Slots-1:0]      slot_data;
 
+  // A type whose InitFC sits in stage 1 counts as recorded, so a later
+  // InitFC of that type is neither checked nor recorded.
+  logic       [Types-1:0]      recorded_soon;
+
+  always_comb begin
+    recorded_soon = recorded_q;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (s1_init_q[slot] && (s1_type_q[slot] < 2'(Types))) begin
+        recorded_soon[s1_type_q[slot]] = 1'b1;
+      end
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
@@ -200,7 +213,7 @@ module hnt_dll_fc
       end
 
       // InitFC values are checked against a consumed count of zero
-      slot_init[slot] = fc_kind && init_kind && init1_state && !recorded_q[t];
+      slot_init[slot] = fc_kind && init_kind && init1_state && !recorded_soon[t];
       slot_upd[slot] = fc_kind && (dllp.kind == DllpKindUpdFc) && link_up_state;
 
       hdr_code = slot_init[slot] ? scale_code(scaled_fc_i, dllp.hdr_scale) : hdr_code_q[t];
@@ -437,6 +450,7 @@ module hnt_dll_fc
   logic  [Types-1:0] required_q;
   logic  [Types-1:0] force_q;  // FC update timer expired
   logic  [Types-1:0] required_now;
+  logic  [Types-1:0] ack_newer;  // the acknowledge brings values beyond those taken before
   logic  [Types-1:0] pending;
   logic  [Types-1:0] finite;
   logic              in_active;
@@ -459,6 +473,7 @@ module hnt_dll_fc
                         && ((new_hdr != sent_hdr_q[t]) || (new_data != sent_data_q[t]))
                         && ((!own_hdr_inf_q[t] && (hdr_avail == '0))
                             || (!own_data_inf_q[t] && (data_avail < mps_credits)));
+      ack_newer[t] = (new_hdr != alloc_hdr_q[t]) || (new_data != alloc_data_q[t]);
       finite[t] = !(own_hdr_inf_q[t] && own_data_inf_q[t]);
       pending[t] = in_active && (force_q[t] || (alloc_hdr_q[t] != sent_hdr_q[t])
                                  || (alloc_data_q[t] != sent_data_q[t]));
@@ -496,6 +511,25 @@ module hnt_dll_fc
   logic           [ Types-1:0]             load_type;  // one-hot
   logic           [DllDwW-1:0]             body_d;
 
+  // UPDATE ROUNDS
+  // The types pending when a round starts are sent in the order P, NP, Cpl
+  // before any type goes again, so steady updates of one type never hold
+  // back another. A required type that has not yet gone in the round joins it.
+  logic           [ Types-1:0]             round_q;  // still to send in this round
+  logic           [ Types-1:0]             served_q;  // sent in this round
+  logic           [ Types-1:0]             round_now;
+  logic           [ Types-1:0]             served_now;
+
+  always_comb begin
+    if (round_q == '0) begin
+      round_now  = pending;
+      served_now = '0;
+    end else begin
+      round_now  = (round_q | (required_q & ~served_q)) & pending;
+      served_now = served_q;
+    end
+  end
+
   assign init_state = (state_i == DlInit1) || (state_i == DlInit2);
   assign init_enter = init_state && (state_i != state_last_q);
   assign init_fire  = init_state && (init_timer_q >= cfg_i.initfc_limit);
@@ -514,8 +548,8 @@ module hnt_dll_fc
       candidates = init_pend_q;
       load_init  = load && (init_pend_q != '0);
     end else if (in_active) begin
-      candidates = pending;
-      load_upd   = load && (pending != '0);
+      candidates = round_now;
+      load_upd   = load && (round_now != '0);
     end
     pick = 0;
     for (int t = Types - 1; t >= 0; t--) begin
@@ -558,6 +592,8 @@ module hnt_dll_fc
       force_q        <= '0;
       out_valid_q    <= 1'b0;
       out_urgent_q   <= 1'b0;
+      round_q        <= '0;
+      served_q       <= '0;
     end else if (link_reset_i) begin
       state_last_q   <= DlInactive;
       init_pend_q    <= '0;
@@ -573,6 +609,8 @@ module hnt_dll_fc
       force_q        <= '0;
       out_valid_q    <= 1'b0;
       out_urgent_q   <= 1'b0;
+      round_q        <= '0;
+      served_q       <= '0;
     end else begin
       state_last_q <= state_i;
 
@@ -612,7 +650,7 @@ module hnt_dll_fc
       // UpdateFC requests and the update timers
       for (int unsigned t = 0; t < Types; t++) begin
         if (load_upd && load_type[t]) begin
-          required_q[t]  <= required_now[t];
+          required_q[t]  <= required_now[t] && ack_newer[t];
           force_q[t]     <= 1'b0;
           upd_timer_q[t] <= '0;
         end else begin
@@ -627,6 +665,16 @@ module hnt_dll_fc
             upd_timer_q[t] <= upd_timer_q[t] + 1'b1;
           end
         end
+      end
+
+      if (!in_active) begin
+        round_q  <= '0;
+        served_q <= '0;
+      end else if (load_upd) begin
+        round_q  <= round_now & ~load_type;
+        served_q <= served_now | load_type;
+      end else begin
+        round_q <= round_q & pending;
       end
 
       // Output register
