@@ -244,7 +244,8 @@ module hnt_dll_ctl
   assign feat_timer_fire = in_feature && (feat_timer_q >= cfg_q.initfc_limit);
   assign feat_request    = feat_enter || feat_timer_fire
                            || (in_feature && remote_valid_d && !remote_valid_q);
-  assign feat_load = feat_want_q && in_feature && (!feat_valid_q || feat_taken_i);
+  assign feat_load       = feat_want_q && in_feature && (state_d == DlFeature)
+                           && (!feat_valid_q || feat_taken_i);
 
   always_comb begin
     features_t local_features;
