@@ -9,28 +9,28 @@ module tb_hnt_dll_fc;
   localparam int SlowTake = 20;  // longest wait of the mux model for an ordinary UpdateFC
 
   // DUT
-  logic                          clk;
-  logic                          rst_n;
-  hnt_dll_cfg_t                  cfg;
-  hnt_dll_state_e                state;
-  logic                          link_reset;
-  logic                          scaled_fc;
-  hnt_dll_dllp_t   [  Slots-1:0] dllp;
-  logic                          fi1_done;
-  hnt_dll_fc_cnt_t               fc_limit;
-  logic                          fc_limit_valid;
-  hnt_dll_fc_cnt_t               fc_alloc;
-  logic                          fc_update_req;
-  logic                          fc_update_ack;
+  logic                           clk;
+  logic                           rst_n;
+  hnt_dll_cfg_t                   cfg;
+  hnt_dll_state_e                 state;
+  logic                           link_reset;
+  logic                           scaled_fc;
+  hnt_dll_dllp_t   [   Slots-1:0] dllp;
+  logic                           fi1_done;
+  hnt_dll_fc_cnt_t                fc_limit;
+  logic                           fc_limit_valid;
+  hnt_dll_fc_cnt_t                fc_alloc;
+  logic                           fc_update_req;
+  logic                           fc_update_ack;
   logic            [DllLanes-1:0] cons_valid;
   hnt_dll_tlp_cr_t [DllLanes-1:0] cons;
   logic            [DllLanes-1:0] rcvd_valid;
   hnt_dll_tlp_cr_t [DllLanes-1:0] rcvd;
-  logic                          fc_dllp_valid;
-  logic            [ DllDwW-1:0] fc_dllp_body;
-  logic                          fc_dllp_urgent;
-  logic                          fc_dllp_taken;
-  logic                          err_fc_protocol;
+  logic                           fc_dllp_valid;
+  logic            [  DllDwW-1:0] fc_dllp_body;
+  logic                           fc_dllp_urgent;
+  logic                           fc_dllp_taken;
+  logic                           err_fc_protocol;
 
   hnt_dll_fc dut (
       .clk              (clk),
@@ -175,9 +175,9 @@ module tb_hnt_dll_fc;
   endfunction
 
   function automatic int tl_field(int lim, int consumed, int width, int maximum, int tl_width,
-                                  bit inf);
+                                  bit infinite);
     int avail;
-    if (inf) return 0;
+    if (infinite) return 0;
     avail = (lim - consumed) & mask(width);
     if (avail > mask(width - 1)) begin
       $error("partner limit %0d below consumed %0d at width %0d", lim, consumed, width);
@@ -193,12 +193,22 @@ module tb_hnt_dll_fc;
     int h[Types];
     int d[Types];
     for (int t = 0; t < Types; t++) begin
-      h[t] = tl_field(hist_lim_h[lim_idx][t], hist_cons_h[cons_idx][t],
-                      FcHdrW + 2 * hist_code_h[lim_idx][t], FcHdrMax, FcHdrW,
-                      hist_inf_h[lim_idx][t]);
-      d[t] = tl_field(hist_lim_d[lim_idx][t], hist_cons_d[cons_idx][t],
-                      FcDataW + 2 * hist_code_d[lim_idx][t], FcDataMax, FcDataW,
-                      hist_inf_d[lim_idx][t]);
+      h[t] = tl_field(
+          hist_lim_h[lim_idx][t],
+          hist_cons_h[cons_idx][t],
+          FcHdrW + 2 * hist_code_h[lim_idx][t],
+          FcHdrMax,
+          FcHdrW,
+          hist_inf_h[lim_idx][t]
+      );
+      d[t] = tl_field(
+          hist_lim_d[lim_idx][t],
+          hist_cons_d[cons_idx][t],
+          FcDataW + 2 * hist_code_d[lim_idx][t],
+          FcDataMax,
+          FcDataW,
+          hist_inf_d[lim_idx][t]
+      );
     end
     e.ph   = FcHdrW'(h[0]);
     e.pd   = FcDataW'(d[0]);
@@ -273,8 +283,8 @@ module tb_hnt_dll_fc;
           && state == DlInit1 && !recorded_before[t]) begin
         h = int'(dllp[s].hdr_fc) << (2 * code_of(dllp[s].hdr_scale));
         d = int'(dllp[s].data_fc) << (2 * code_of(dllp[s].data_scale));
-        bad = (h > mask(FcHdrW + 2 * code_of(dllp[s].hdr_scale) - 1))
-              || (d > mask(FcDataW + 2 * code_of(dllp[s].data_scale) - 1));
+        bad = (h > mask(FcHdrW + 2 * code_of(dllp[s].hdr_scale) - 1)) ||
+            (d > mask(FcDataW + 2 * code_of(dllp[s].data_scale) - 1));
         if (bad) begin
           err_expect = 1'b1;
         end else if (!recorded[t]) begin
@@ -291,14 +301,14 @@ module tb_hnt_dll_fc;
       end else if (dllp[s].kind == DllpKindUpdFc && up_now) begin
         int wh;
         int wd;
-        wh  = FcHdrW + 2 * code_h[t];
-        wd  = FcDataW + 2 * code_d[t];
-        h   = int'(dllp[s].hdr_fc) << (2 * code_h[t]);
-        d   = int'(dllp[s].data_fc) << (2 * code_d[t]);
-        bad = (!inf_h[t] && (((h - hist_cons_h[prev][t]) & mask(wh)) > mask(wh - 1)))
-              || (!inf_d[t] && (((d - hist_cons_d[prev][t]) & mask(wd)) > mask(wd - 1)))
-              || (scaled_fc && (dllp[s].hdr_scale != field_sc_h[t]
-                                || dllp[s].data_scale != field_sc_d[t]));
+        wh = FcHdrW + 2 * code_h[t];
+        wd = FcDataW + 2 * code_d[t];
+        h = int'(dllp[s].hdr_fc) << (2 * code_h[t]);
+        d = int'(dllp[s].data_fc) << (2 * code_d[t]);
+        bad = (!inf_h[t] && (((h - hist_cons_h[prev][t]) & mask(wh)) > mask(wh - 1))) ||
+            (!inf_d[t] && (((d - hist_cons_d[prev][t]) & mask(wd)) > mask(wd - 1))) ||
+            (scaled_fc &&
+             (dllp[s].hdr_scale != field_sc_h[t] || dllp[s].data_scale != field_sc_d[t]));
         if (bad) begin
           err_expect = 1'b1;
         end else begin
@@ -342,7 +352,7 @@ module tb_hnt_dll_fc;
     checks++;
 
     // fi1_done three cycles after the last InitFC recorded
-    if (state == DlInit1 && hist_valid[(cyc + Hist - 3) % Hist]) begin
+    if (state == DlInit1 && hist_valid[(cyc+Hist-3)%Hist]) begin
       bit all_rec;
       all_rec = hist_rec[(cyc + Hist - 3) % Hist][0] && hist_rec[(cyc + Hist - 3) % Hist][1]
                 && hist_rec[(cyc + Hist - 3) % Hist][2];
@@ -356,8 +366,8 @@ module tb_hnt_dll_fc;
         fail($sformatf("fc_limit %h, expected %h", fc_limit, expect_limit));
       end
       if (fc_limit_valid != ((state_prev == DlInit1) || (fc_limit != limit_prev))) begin
-        fail($sformatf("fc_limit_valid %0b with limit %h after %h", fc_limit_valid, fc_limit,
-                       limit_prev));
+        fail($sformatf(
+             "fc_limit_valid %0b with limit %h after %h", fc_limit_valid, fc_limit, limit_prev));
       end
       checks++;
     end else if (fc_limit_valid) begin
@@ -374,7 +384,7 @@ module tb_hnt_dll_fc;
       tl_limit      = fc_limit;
       tl_limit_seen = 1'b1;
     end
-    fi1_seen = fi1_done && (state == DlInit1);
+    fi1_seen   = fi1_done && (state == DlInit1);
     limit_prev = fc_limit;
 
     // Update handshake
@@ -423,8 +433,8 @@ module tb_hnt_dll_fc;
     end
     for (int t = 0; t < Types; t++) begin
       if (required_at[t] >= 0 && cyc - required_at[t] > RequiredBound) begin
-        fail($sformatf("required UpdateFC of type %0d not sent within %0d cycles", t,
-                       RequiredBound));
+        fail($sformatf("required UpdateFC of type %0d not sent within %0d cycles", t, RequiredBound
+             ));
         required_at[t] = -1;
       end
     end
@@ -476,8 +486,18 @@ module tb_hnt_dll_fc;
         fail($sformatf("DLLP kind %b formed in state %s", kind, form_state.name()));
       end
       if (h != cnt_h(hist_alloc[prev], t) || d != cnt_d(hist_alloc[prev], t)) begin
-        fail($sformatf("InitFC type %0d carries %0d/%0d, fc_alloc was %0d/%0d", t, h, d,
-                       cnt_h(hist_alloc[prev], t), cnt_d(hist_alloc[prev], t)));
+        fail($sformatf(
+             "InitFC type %0d carries %0d/%0d, fc_alloc was %0d/%0d",
+             t,
+             h,
+             d,
+             cnt_h(
+                 hist_alloc[prev], t
+             ),
+             cnt_d(
+                 hist_alloc[prev], t
+             )
+             ));
       end
       if (!fc_dllp_urgent) fail("InitFC not urgent");
       own_inf_h[t] = (h == 0);
@@ -490,8 +510,18 @@ module tb_hnt_dll_fc;
       bit any_required;
       if (kind != DllpUpdateFc[3:2]) fail($sformatf("DLLP kind %b formed in DL_Active", kind));
       if (h != cnt_h(hist_taken[prev2], t) || d != cnt_d(hist_taken[prev2], t)) begin
-        fail($sformatf("UpdateFC type %0d carries %0d/%0d, last taken %0d/%0d", t, h, d,
-                       cnt_h(hist_taken[prev2], t), cnt_d(hist_taken[prev2], t)));
+        fail($sformatf(
+             "UpdateFC type %0d carries %0d/%0d, last taken %0d/%0d",
+             t,
+             h,
+             d,
+             cnt_h(
+                 hist_taken[prev2], t
+             ),
+             cnt_d(
+                 hist_taken[prev2], t
+             )
+             ));
       end
       if (own_inf_h[t] && own_inf_d[t]) fail("UpdateFC for an infinite type");
       any_required = 1'b0;
@@ -499,8 +529,7 @@ module tb_hnt_dll_fc;
         if (required_at[u] >= 0 && required_at[u] <= cyc - 1) any_required = 1'b1;
       end
       if (fc_dllp_urgent != any_required) begin
-        fail($sformatf("UpdateFC urgent %0b, required pending %0b", fc_dllp_urgent, any_required
-                       ));
+        fail($sformatf("UpdateFC urgent %0b, required pending %0b", fc_dllp_urgent, any_required));
       end
       if (fc_dllp_urgent) urgent_seen++;
       // A required update is met by an UpdateFC carrying the values of its acknowledge
@@ -517,8 +546,8 @@ module tb_hnt_dll_fc;
         fail($sformatf("UpdateFC of type %0d after %0d cycles", t, cyc - last_form[t]));
       end
       if (quiet != 0 && last_form[t] >= 0 && cyc - last_form[t] < cfg.fc_update_limit) begin
-        fail($sformatf("UpdateFC of type %0d after %0d cycles with no credit change", t,
-                       cyc - last_form[t]));
+        fail($sformatf(
+             "UpdateFC of type %0d after %0d cycles with no credit change", t, cyc - last_form[t]));
       end
       last_form[t] = cyc;
       updates_seen++;
@@ -598,7 +627,7 @@ module tb_hnt_dll_fc;
   endtask
 
   function automatic hnt_dll_dllp_t fc_dllp(hnt_dll_dllp_kind_e kind, int t, int hdr_field,
-                                           int data_field, bit [1:0] hsc, bit [1:0] dsc);
+                                            int data_field, bit [1:0] hsc, bit [1:0] dsc);
     hnt_dll_dllp_t x;
     x            = '0;
     x.valid      = 1'b1;
@@ -632,8 +661,7 @@ module tb_hnt_dll_fc;
         if ($urandom_range(0, 1)) fh = fh | 8'h80;
         else fd = fd | 12'h800;
       end
-      return fc_dllp($urandom_range(0, 1) ? DllpKindInitFc1 : DllpKindInitFc2, t, fh, fd, hsc,
-                     dsc);
+      return fc_dllp($urandom_range(0, 1) ? DllpKindInitFc1 : DllpKindInitFc2, t, fh, fd, hsc, dsc);
     end
     if (r < 3) begin
       hnt_dll_dllp_t x;
@@ -653,7 +681,9 @@ module tb_hnt_dll_fc;
     if (init_field_h[t] == 0) fh = $urandom_range(0, 255);
     if (init_field_d[t] == 0) fd = $urandom_range(0, 4095);
     if ($urandom_range(0, 99) < err_pct) begin
-      case ($urandom_range(0, 2))
+      case ($urandom_range(
+          0, 2
+      ))
         0: fh = (fh + (1 << (FcHdrW - 1))) & mask(FcHdrW);
         1: fd = (fd + (1 << (FcDataW - 1))) & mask(FcDataW);
         default: begin
@@ -665,8 +695,8 @@ module tb_hnt_dll_fc;
     return fc_dllp(DllpKindUpdFc, t, fh, fd, hsc, dsc);
   endfunction
 
-  function automatic bit tl_fits(int limit, int consumed, int need, int width, bit inf);
-    if (inf) return 1'b1;
+  function automatic bit tl_fits(int limit, int consumed, int need, int width, bit infinite);
+    if (infinite) return 1'b1;
     return ((limit - (consumed + need)) & mask(width)) <= (1 << (width - 1));
   endfunction
 
@@ -695,7 +725,7 @@ module tb_hnt_dll_fc;
     case (state)
       DlInactive: begin
         if (state_hold > 3 && rst_n) begin
-          scaled_fc  = ($urandom_range(0, 99) < scaled_pct);
+          scaled_fc = ($urandom_range(0, 99) < scaled_pct);
           new_link();
           state      = DlInit1;
           state_hold = 0;
@@ -728,7 +758,7 @@ module tb_hnt_dll_fc;
       int n;
       n = $urandom_range(1, Slots);
       for (int s = 0; s < n; s++) begin
-        dllp[$urandom_range(0, Slots - 1)] = partner_dllp();
+        dllp[$urandom_range(0, Slots-1)] = partner_dllp();
       end
     end
     for (int t = 0; t < Types; t++) begin
@@ -747,7 +777,9 @@ module tb_hnt_dll_fc;
         int need;
         if ($urandom_range(0, 99) >= tlp_pct) break;
         t = $urandom_range(0, Types - 1);
-        case ($urandom_range(0, 5))
+        case ($urandom_range(
+            0, 5
+        ))
           0: need = 0;
           1: need = 1;
           2: need = $urandom_range(2, 16);
@@ -755,15 +787,18 @@ module tb_hnt_dll_fc;
           4: need = 64;
           default: need = $urandom_range(1, 256);
         endcase
-        if (!tl_fits(cnt_h(tl_limit, t), tl_cons_h[t], 1, FcHdrW, tl_inf_h[t])
-            || !tl_fits(cnt_d(tl_limit, t), tl_cons_d[t], need, FcDataW, tl_inf_d[t])) begin
+        if (!tl_fits(
+                cnt_h(tl_limit, t), tl_cons_h[t], 1, FcHdrW, tl_inf_h[t]
+            ) || !tl_fits(
+                cnt_d(tl_limit, t), tl_cons_d[t], need, FcDataW, tl_inf_d[t]
+            )) begin
           break;
         end
-        tl_cons_h[t]            = (tl_cons_h[t] + 1) & mask(FcHdrW);
-        tl_cons_d[t]            = (tl_cons_d[t] + need) & mask(FcDataW);
-        cons_valid[lane]        = 1'b1;
-        cons[lane].fc_type      = hnt_dll_fc_type_e'(t);
-        cons[lane].data         = FcDataW'(need);
+        tl_cons_h[t]       = (tl_cons_h[t] + 1) & mask(FcHdrW);
+        tl_cons_d[t]       = (tl_cons_d[t] + need) & mask(FcDataW);
+        cons_valid[lane]   = 1'b1;
+        cons[lane].fc_type = hnt_dll_fc_type_e'(t);
+        cons[lane].data    = FcDataW'(need);
       end
     end
 
@@ -778,16 +813,19 @@ module tb_hnt_dll_fc;
         t    = $urandom_range(0, Types - 1);
         need = $urandom_range(0, 1) ? 0 : $urandom_range(1, 16);
         if (!adv_known[t]) break;
-        if (!tl_fits(adv_h[t], sent_rx_h[t] + part_rcvd_h[t], 1, FcHdrW, own_inf_h[t])
-            || !tl_fits(adv_d[t], sent_rx_d[t] + part_rcvd_d[t], need, FcDataW, own_inf_d[t])) begin
+        if (!tl_fits(
+                adv_h[t], sent_rx_h[t] + part_rcvd_h[t], 1, FcHdrW, own_inf_h[t]
+            ) || !tl_fits(
+                adv_d[t], sent_rx_d[t] + part_rcvd_d[t], need, FcDataW, own_inf_d[t]
+            )) begin
           break;
         end
         // Credits of earlier lanes of this cycle are counted by part_rcvd until the next step
-        part_rcvd_h[t]          = part_rcvd_h[t] + 1;
-        part_rcvd_d[t]          = part_rcvd_d[t] + need;
-        rcvd_valid[lane]        = 1'b1;
-        rcvd[lane].fc_type      = hnt_dll_fc_type_e'(t);
-        rcvd[lane].data         = FcDataW'(need);
+        part_rcvd_h[t]     = part_rcvd_h[t] + 1;
+        part_rcvd_d[t]     = part_rcvd_d[t] + need;
+        rcvd_valid[lane]   = 1'b1;
+        rcvd[lane].fc_type = hnt_dll_fc_type_e'(t);
+        rcvd[lane].data    = FcDataW'(need);
         tl_free_h.push_back(own_inf_h[t] ? 0 : 1);
         tl_free_d.push_back(own_inf_d[t] ? 0 : need);
         tl_free_t.push_back(t);
@@ -819,8 +857,8 @@ module tb_hnt_dll_fc;
     // Mux model: urgent DLLPs at once or next cycle, others after a while
     fc_dllp_taken = 1'b0;
     if (fc_dllp_valid) begin
-      if (take_wait == 0) take_delay = fc_dllp_urgent ? $urandom_range(0, 1)
-                                                    : $urandom_range(0, SlowTake);
+      if (take_wait == 0)
+        take_delay = fc_dllp_urgent ? $urandom_range(0, 1) : $urandom_range(0, SlowTake);
       if (fc_dllp_urgent && take_delay > 1) take_delay = 1;
       if (take_wait >= take_delay) begin
         fc_dllp_taken = 1'b1;
@@ -855,8 +893,11 @@ module tb_hnt_dll_fc;
     cfg.mps             = 3'($urandom_range(0, 5));
     cfg.initfc_limit    = 16'($urandom_range(16, 80));
     cfg.fc_update_limit = 16'($urandom_range(64, 300));
-    void'($value$plusargs("initfc=%d", cfg.initfc_limit));
-    void'($value$plusargs("fcupd=%d", cfg.fc_update_limit));
+    begin
+      int limit;
+      if ($value$plusargs("initfc=%d", limit)) cfg.initfc_limit = 16'(limit);
+      if ($value$plusargs("fcupd=%d", limit)) cfg.fc_update_limit = 16'(limit);
+    end
 
     state         = DlInactive;
     state_prev    = DlInactive;
@@ -903,8 +944,9 @@ module tb_hnt_dll_fc;
     end
 
     $display("FIGURE fc resets=%0d", resets);
-    $display("FIGURE fc links=%0d strobes=%0d updates=%0d required=%0d urgent=%0d errors_seen=%0d header_wraps=%0d",
-             link_count, strobes, updates_seen, required_seen, urgent_seen, err_seen, wraps_h);
+    $display(
+        "FIGURE fc links=%0d strobes=%0d updates=%0d required=%0d urgent=%0d errors_seen=%0d header_wraps=%0d",
+        link_count, strobes, updates_seen, required_seen, urgent_seen, err_seen, wraps_h);
     if (strobes == 0 || updates_seen == 0) begin
       $error("no limit strobe or no UpdateFC in the run");
       errors++;
