@@ -212,17 +212,18 @@ module hnt_dll_fc
         t = 0;
       end
 
-      // InitFC values are checked against a consumed count of zero
       slot_init[slot] = fc_kind && init_kind && init1_state && !recorded_soon[t];
       slot_upd[slot] = fc_kind && (dllp.kind == DllpKindUpdFc) && link_up_state;
 
-      hdr_code = slot_init[slot] ? scale_code(scaled_fc_i, dllp.hdr_scale) : hdr_code_q[t];
-      data_code = slot_init[slot] ? scale_code(scaled_fc_i, dllp.data_scale) : data_code_q[t];
+      // The value path is steered by the DLLP kind alone, so the recorded
+      // flags stay off it. InitFC values are checked against zero consumed.
+      hdr_code = init_kind ? scale_code(scaled_fc_i, dllp.hdr_scale) : hdr_code_q[t];
+      data_code = init_kind ? scale_code(scaled_fc_i, dllp.data_scale) : data_code_q[t];
       slot_hdr[slot] = hdr_full_t'(dllp.hdr_fc) << (2 * hdr_code);
       slot_data[slot] = data_full_t'(dllp.data_fc) << (2 * data_code);
 
-      hdr_diff = slot_hdr[slot] - (slot_init[slot] ? '0 : cons_hdr_q[t]);
-      data_diff = slot_data[slot] - (slot_init[slot] ? '0 : cons_data_q[t]);
+      hdr_diff = slot_hdr[slot] - (init_kind ? '0 : cons_hdr_q[t]);
+      data_diff = slot_data[slot] - (init_kind ? '0 : cons_data_q[t]);
       hdr_bad = hdr_negative(hdr_diff, hdr_code) && !(slot_upd[slot] && hdr_inf_q[t]);
       data_bad = data_negative(data_diff, data_code) && !(slot_upd[slot] && data_inf_q[t]);
       scale_bad = slot_upd[slot] && scaled_fc_i
