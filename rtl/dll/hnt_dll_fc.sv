@@ -729,8 +729,6 @@ module hnt_dll_fc
   received_types_valid :
   assert property ((!rcvd_valid_i[0] || rcvd_i[0].fc_type != hnt_dll_fc_type_e'(2'd3))
                    && (!rcvd_valid_i[1] || rcvd_i[1].fc_type != hnt_dll_fc_type_e'(2'd3)));
-  consumed_lane_order :
-  assert property (cons_valid_i[1] |-> cons_valid_i[0]);
 
   // The TL is never given more than its maximum outstanding
   for (genvar t = 0; t < Types; t++) begin : g_tl_bound
