@@ -169,6 +169,7 @@ module tb_hnt_dll_fc;
   int err_seen = 0;
   int updates_seen = 0;
   int wraps_h = 0;
+  int clamped = 0;  // reference fields held at the TL maximum
 
   function automatic int mask(int width);
     return (1 << width) - 1;
@@ -184,7 +185,10 @@ module tb_hnt_dll_fc;
       errors++;
       avail = 0;
     end
-    if (avail > maximum) avail = maximum;
+    if (avail > maximum) begin
+      avail = maximum;
+      clamped++;
+    end
     return (consumed + avail) & mask(tl_width);
   endfunction
 
@@ -943,7 +947,7 @@ module tb_hnt_dll_fc;
       drive();
     end
 
-    $display("FIGURE fc resets=%0d", resets);
+    $display("FIGURE fc resets=%0d clamped_fields=%0d", resets, clamped);
     $display(
         "FIGURE fc links=%0d strobes=%0d updates=%0d required=%0d urgent=%0d errors_seen=%0d header_wraps=%0d",
         link_count, strobes, updates_seen, required_seen, urgent_seen, err_seen, wraps_h);
