@@ -13,8 +13,11 @@ module hnt_ram_1p #(
 );
 
   localparam int unsigned MacroDepth = 64;
+  localparam int unsigned DeepMacroDepth = 256;
   localparam int unsigned MacroWidth = 256;
   localparam bit UseMacro = (Depth * Width > 4096) && (Depth <= MacroDepth);
+  localparam bit UseDeepMacro = (Depth * Width > 4096) && (Depth > MacroDepth) &&
+      (Depth <= DeepMacroDepth);
   localparam int unsigned Tiles = (Width + MacroWidth - 1) / MacroWidth;
 
 `ifdef HNT_MACROS
@@ -34,6 +37,25 @@ module hnt_ram_1p #(
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
       fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (en_i),
+          .we_in  (we_i),
+          .addr_in(macro_addr),
+          .wd_in  (wide_wdata[tile*MacroWidth+:MacroWidth]),
+          .rd_out (wide_rdata[tile*MacroWidth+:MacroWidth])
+      );
+    end
+  end else if (MacrosOn && UseDeepMacro) begin : g_deep_macro
+    logic [Tiles*MacroWidth-1:0] wide_wdata;
+    logic [Tiles*MacroWidth-1:0] wide_rdata;
+    logic [                 7:0] macro_addr;
+
+    assign wide_wdata = {{(Tiles * MacroWidth - Width) {1'b0}}, wdata_i};
+    assign macro_addr = 8'(addr_i);
+    assign rdata_o    = wide_rdata[Width-1:0];
+
+    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+      fakeram7_256x256 u_macro (
           .clk    (clk),
           .ce_in  (en_i),
           .we_in  (we_i),
