@@ -3,3 +3,7 @@
 lint_off -rule UNUSEDPARAM -file "*/hnt_pkg.sv"
 // Assertions disable on the asynchronous reset, which Verilator reads as a synchronous use of it.
 lint_off -rule SYNCASYNCNET
+// The data link layer package likewise serves every unit of that block, and its
+// credit decode reads only some header fields.
+lint_off -rule UNUSEDPARAM -file "*/hnt_dll_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/hnt_dll_pkg.sv"
