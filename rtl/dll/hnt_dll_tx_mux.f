@@ -1,0 +1,1 @@
+hnt_dll_tx_mux.sv
