@@ -1,0 +1,484 @@
+// Replay buffer with Ack and Nak handling, REPLAY_TIMER and REPLAY_NUM.
+module hnt_dll_replay
+  import hnt_dll_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // only mps and replay_limit are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hnt_dll_cfg_t                     cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             link_reset_i,
+    input  logic                             dl_active_i,
+    input  logic                             phy_recovery_i,
+    // NEW LANES
+    input  logic          [    DllLanes-1:0] in_valid_i,
+    input  hnt_dll_lane_t [    DllLanes-1:0] in_lane_i,
+    output logic                             lane_stop_o,
+    output logic                             start_ok_o,
+    output hnt_dll_seq_t                     ackd_seq_o,
+    // ACK AND NAK
+    input  hnt_dll_dllp_t [DllDllpSlots-1:0] dllp_i,
+    // LANES TO THE MUX
+    output logic          [    DllLanes-1:0] out_valid_o,
+    output hnt_dll_lane_t [    DllLanes-1:0] out_lane_o,
+    output logic                             out_replay_o,
+    input  logic          [    DllLanes-1:0] out_take_i,
+    // EVENTS
+    output logic                             err_timeout_o,
+    output logic                             err_rollover_o,
+    output logic                             err_dl_protocol_o,
+    output logic                             retrain_req_o
+);
+
+  localparam int unsigned PtrW = $clog2(RingLanes) + 1;
+  localparam int unsigned NewBankDepth = 16;
+  localparam int unsigned NewLanes = 2 * NewBankDepth;
+  localparam int unsigned NewCountW = $clog2(NewLanes + 1);
+  localparam int unsigned StopFree = 2 * (LcrcLatency + 3);  // free entries that raise lane_stop
+  localparam int unsigned QueueBankDepth = 4;
+  localparam int unsigned QueueLanes = 2 * QueueBankDepth;
+  localparam int unsigned QueueCountW = $clog2(QueueLanes + 1);
+  // Lanes emitted by the framer but not yet seen here: its lane FIFO, the
+  // LCRC stages and the registers between.
+  localparam int unsigned InFlightLanes = 40;
+  // Lanes of a TLP that must be at hand before its start is offered, so the
+  // rest follows without a gap at two lanes a cycle.
+  localparam int unsigned LeadLanes = 4;
+  localparam int unsigned TimerW = 16;
+  localparam int unsigned RecordAw = $clog2(RingBankDepth);
+
+  typedef enum logic [1:0] {
+    RpIdle,  // new TLPs
+    RpWait,  // replay pending until the TLP on the port ends
+    RpRun    // replay reading the ring
+  } replay_state_e;
+
+  replay_state_e            state_q;
+  logic                     src_replay_q;  // lanes offered come from the ring
+  logic                     open_q;  // a TLP is open at the mux
+  logic          [PtrW-1:0] wr_ptr_q;  // next ring lane of a first transmission
+  logic          [PtrW-1:0] tail_q;  // oldest unacknowledged lane
+  hnt_dll_seq_t             tail_seq_q;  // newest TLP before tail_q
+  logic                     lookup_q;  // tail_q being looked up
+  hnt_dll_seq_t             lookup_seq_q;
+  hnt_dll_seq_t             sent_seq_q;  // newest TLP taken whole
+  logic                     trigger;
+  logic                     replay_start;
+  logic                     replay_done;
+
+  // ACK AND NAK
+  hnt_dll_seq_t             ackd_seq;
+  hnt_dll_seq_t             ackd_next;
+  logic                     progress;
+  logic                     nak_valid;
+
+  hnt_dll_replay_acknak u_acknak (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .link_reset_i     (link_reset_i),
+      .dl_active_i      (dl_active_i),
+      .dllp_i           (dllp_i),
+      .sent_seq_i       (sent_seq_q),
+      .ackd_seq_o       (ackd_seq),
+      .ackd_next_o      (ackd_next),
+      .progress_o       (progress),
+      .nak_o            (nak_valid),
+      .err_dl_protocol_o(err_dl_protocol_o)
+  );
+
+  assign ackd_seq_o = ackd_seq;
+
+  // NEW-LANE FIFO
+  hnt_dll_lane_t [ DllLanes-1:0] new_head;
+  logic          [ DllLanes-1:0] new_pop;
+  logic          [NewCountW-1:0] new_count;
+
+  hnt_dll_replay_lanes #(
+      .BankDepth(NewBankDepth)
+  ) u_new (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear_i   (link_reset_i),
+      .in_valid_i(in_valid_i),
+      .in_lane_i (in_lane_i),
+      .out_lane_o(new_head),
+      .pop_i     (new_pop),
+      .count_o   (new_count)
+  );
+
+  // REPLAY QUEUE
+  hnt_dll_lane_t [   DllLanes-1:0] queue_in;
+  logic          [   DllLanes-1:0] queue_push;
+  hnt_dll_lane_t [   DllLanes-1:0] queue_head;
+  logic          [   DllLanes-1:0] queue_pop;
+  logic          [QueueCountW-1:0] queue_count;
+
+  hnt_dll_replay_lanes #(
+      .BankDepth(QueueBankDepth)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear_i   (link_reset_i || replay_start),
+      .in_valid_i(queue_push),
+      .in_lane_i (queue_in),
+      .out_lane_o(queue_head),
+      .pop_i     (queue_pop),
+      .count_o   (queue_count)
+  );
+
+  // OFFER
+  // A start is offered only when its first lanes are at hand and no replay
+  // is pending, and a lane inside a TLP is always offered when present.
+  hnt_dll_lane_t [ DllLanes-1:0] head;
+  logic          [NewCountW-1:0] head_count;
+  logic                          sop_allowed;
+  logic          [ DllLanes-1:0] offer;
+
+  function automatic logic [NewCountW-1:0] lead_lanes(logic [TlpLenW-1:0] len_dw);
+    if (len_dw <= TlpLenW'(DllLaneDw)) begin
+      return NewCountW'(1);
+    end else if (len_dw <= TlpLenW'(2 * DllLaneDw)) begin
+      return NewCountW'(2);
+    end else if (len_dw <= TlpLenW'(3 * DllLaneDw)) begin
+      return NewCountW'(3);
+    end
+    return NewCountW'(LeadLanes);
+  endfunction
+
+  assign head        = src_replay_q ? queue_head : new_head;
+  assign head_count  = src_replay_q ? NewCountW'(queue_count) : new_count;
+  assign sop_allowed = src_replay_q ? (state_q == RpRun) : (state_q == RpIdle);
+
+  always_comb begin
+    offer[0] = head_count >= NewCountW'(1) &&
+        (!head[0].sop || (sop_allowed && head_count >= lead_lanes(head[0].len_dw)));
+    offer[1] = offer[0] && head_count >= NewCountW'(2) &&
+        (!head[1].sop || (sop_allowed && head_count - 1'b1 >= lead_lanes(head[1].len_dw)));
+  end
+
+  assign out_valid_o  = offer;
+  assign out_lane_o   = head;
+  assign out_replay_o = src_replay_q;
+  assign new_pop      = src_replay_q ? '0 : out_take_i;
+  assign queue_pop    = src_replay_q ? out_take_i : '0;
+
+  // FIRST TRANSMISSION
+  // A new lane goes to the ring when the mux takes it, and the record of a
+  // TLP (the ring lane after its end) is written when its end is taken.
+  logic         [DllLanes-1:0]               ring_wr;
+  logic         [DllLanes-1:0]               end_taken;
+  logic         [DllLanes-1:0]               record_we;
+  logic         [DllLanes-1:0][RecordAw-1:0] record_waddr;
+  logic         [DllLanes-1:0][    PtrW-1:0] record_wdata;
+  logic         [    PtrW-1:0]               wr_ptr_next;
+  hnt_dll_seq_t                              sent_seq_next;
+
+  assign ring_wr = new_pop;
+
+  always_comb begin
+    hnt_dll_seq_t seq;
+    logic         bank;
+    seq          = sent_seq_q;
+    bank         = 1'b0;
+    record_we    = '0;
+    record_waddr = '0;
+    record_wdata = '0;
+    end_taken    = '0;
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      end_taken[slot] = ring_wr[slot] && new_head[slot].eop;
+      if (end_taken[slot]) begin
+        seq                = seq + 1'b1;
+        bank               = seq[0];
+        record_we[bank]    = 1'b1;
+        record_waddr[bank] = seq[RecordAw:1];
+        record_wdata[bank] = wr_ptr_q + PtrW'(slot) + 1'b1;
+      end
+    end
+    sent_seq_next = seq;
+    wr_ptr_next   = wr_ptr_q + PtrW'(ring_wr[0]) + PtrW'(ring_wr[1]);
+  end
+
+  // RECORDS
+  logic [DllLanes-1:0][PtrW-1:0] record_rdata;
+  logic                          lookup_bank_q;
+
+  for (genvar bank = 0; bank < DllLanes; bank++) begin : g_record
+    hnt_ram_1r1w #(
+        .Depth(RingBankDepth),
+        .Width(PtrW)
+    ) u_record (
+        .clk    (clk),
+        .we_i   (record_we[bank]),
+        .waddr_i(record_waddr[bank]),
+        .wdata_i(record_wdata[bank]),
+        .re_i   (progress && ackd_next[0] == bank[0]),
+        .raddr_i(ackd_next[RecordAw:1]),
+        .rdata_o(record_rdata[bank])
+    );
+  end
+
+  // RING
+  logic          [DllLanes-1:0] rd_valid;
+  logic          [    PtrW-1:0] rd_ptr_q;
+  logic          [    PtrW-1:0] rd_end_q;
+  logic          [DllLanes-1:0] ring_rd_valid;
+  hnt_dll_lane_t [DllLanes-1:0] ring_rd_lane;
+  logic                         wr_busy;
+
+  hnt_dll_replay_ring u_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_reset_i(link_reset_i),
+      .wr_valid_i  (ring_wr),
+      .wr_ptr_i    (wr_ptr_q[PtrW-2:0]),
+      .wr_lane_i   (new_head),
+      .wr_busy_o   (wr_busy),
+      .rd_valid_i  (rd_valid),
+      .rd_ptr_i    (rd_ptr_q[PtrW-2:0]),
+      .rd_valid_o  (ring_rd_valid),
+      .rd_lane_o   (ring_rd_lane)
+  );
+
+  // REPLAY READ
+  // Reads run ahead of the mux by the queue depth. A read is issued while
+  // the queue, with the read on its way, keeps room for two lanes.
+  logic         [     PtrW-1:0] rd_left;
+  logic         [QueueCountW:0] queue_used;
+  logic                         rd_enable;
+  hnt_dll_seq_t                 replay_seq_q;
+  hnt_dll_seq_t                 replay_seq_next;
+
+  assign rd_left = rd_end_q - rd_ptr_q;
+  assign queue_used = (QueueCountW + 1)'(queue_count) +
+      (QueueCountW + 1)'(ring_rd_valid[0]) + (QueueCountW + 1)'(ring_rd_valid[1]);
+  assign rd_enable  = src_replay_q && state_q != RpIdle && !replay_start &&
+      queue_used <= (QueueCountW + 1)'(QueueLanes - DllLanes);
+
+  always_comb begin
+    rd_valid = '0;
+    if (rd_enable && rd_left != '0) begin
+      rd_valid[0] = 1'b1;
+      rd_valid[1] = rd_left != PtrW'(1);
+    end
+  end
+
+  always_comb begin
+    hnt_dll_seq_t seq;
+    seq = replay_seq_q;
+    queue_in = ring_rd_lane;
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      if (ring_rd_lane[slot].sop) begin
+        queue_in[slot].seq = seq;
+        seq = seq + 1'b1;
+      end
+    end
+    replay_seq_next = seq;
+    queue_push = replay_start ? '0 : ring_rd_valid;
+  end
+
+  // REPLAY CONTROL
+  logic [TimerW-1:0] timer_q;
+  logic              unacked;
+  logic              expiry;
+  logic [       1:0] replay_num_q;
+  logic [       1:0] replay_num_base;
+  logic              rollover;
+
+  assign unacked = sent_seq_q != ackd_seq;
+  assign expiry = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
+  assign trigger = nak_valid || expiry;
+  assign replay_start = state_q == RpWait && !open_q && !wr_busy;
+  assign replay_done = state_q == RpRun && rd_left == '0 && ring_rd_valid == '0 &&
+      queue_count == '0;
+  assign replay_num_base = progress ? 2'd0 : replay_num_q;
+  assign rollover = trigger && !(state_q == RpWait && !progress) && replay_num_base == 2'd3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= RpIdle;
+      src_replay_q   <= 1'b0;
+      open_q         <= 1'b0;
+      wr_ptr_q       <= '0;
+      tail_q         <= '0;
+      tail_seq_q     <= '1;
+      lookup_q       <= 1'b0;
+      lookup_seq_q   <= '1;
+      lookup_bank_q  <= 1'b0;
+      sent_seq_q     <= '1;
+      rd_ptr_q       <= '0;
+      rd_end_q       <= '0;
+      replay_seq_q   <= '0;
+      timer_q        <= '0;
+      replay_num_q   <= '0;
+      err_timeout_o  <= 1'b0;
+      err_rollover_o <= 1'b0;
+      retrain_req_o  <= 1'b0;
+    end else if (link_reset_i) begin
+      state_q        <= RpIdle;
+      src_replay_q   <= 1'b0;
+      open_q         <= 1'b0;
+      wr_ptr_q       <= '0;
+      tail_q         <= '0;
+      tail_seq_q     <= '1;
+      lookup_q       <= 1'b0;
+      lookup_seq_q   <= '1;
+      lookup_bank_q  <= 1'b0;
+      sent_seq_q     <= '1;
+      rd_ptr_q       <= '0;
+      rd_end_q       <= '0;
+      replay_seq_q   <= '0;
+      timer_q        <= '0;
+      replay_num_q   <= '0;
+      err_timeout_o  <= 1'b0;
+      err_rollover_o <= 1'b0;
+      retrain_req_o  <= 1'b0;
+    end else begin
+      // Lanes taken
+      if (out_take_i[1]) begin
+        open_q <= !head[1].eop;
+      end else if (out_take_i[0]) begin
+        open_q <= !head[0].eop;
+      end
+      wr_ptr_q      <= wr_ptr_next;
+      sent_seq_q    <= sent_seq_next;
+
+      // Tail of the ring
+      // A replay may start from a tail a few Acks old, and then resends
+      // TLPs that are already acknowledged, which the partner drops.
+      lookup_q      <= progress;
+      lookup_seq_q  <= ackd_next;
+      lookup_bank_q <= ackd_next[0];
+      if (lookup_q) begin
+        tail_q     <= record_rdata[lookup_bank_q];
+        tail_seq_q <= lookup_seq_q;
+      end
+
+      // Replay state
+      case (state_q)
+        RpIdle: begin
+          if (trigger) begin
+            state_q <= RpWait;
+          end
+        end
+        RpWait: begin
+          if (replay_start) begin
+            state_q      <= RpRun;
+            src_replay_q <= 1'b1;
+          end
+        end
+        default: begin
+          if (trigger) begin
+            state_q <= RpWait;
+          end else if (replay_done) begin
+            state_q      <= RpIdle;
+            src_replay_q <= 1'b0;
+          end
+        end
+      endcase
+
+      if (replay_start) begin
+        rd_ptr_q     <= tail_q;
+        rd_end_q     <= wr_ptr_q;
+        replay_seq_q <= tail_seq_q + 1'b1;
+      end else begin
+        rd_ptr_q     <= rd_ptr_q + PtrW'(rd_valid[0]) + PtrW'(rd_valid[1]);
+        replay_seq_q <= queue_push != '0 ? replay_seq_next : replay_seq_q;
+      end
+
+      // REPLAY_TIMER
+      if (!unacked || progress || trigger || state_q == RpWait) begin
+        timer_q <= '0;
+      end else if (!phy_recovery_i && timer_q != '1) begin
+        timer_q <= timer_q + 1'b1;
+      end
+
+      // REPLAY_NUM
+      // A trigger that finds a replay already pending joins it and is not
+      // counted again, unless it made progress first.
+      if (trigger && !(state_q == RpWait && !progress)) begin
+        replay_num_q <= replay_num_base + 1'b1;
+      end else begin
+        replay_num_q <= replay_num_base;
+      end
+      err_timeout_o  <= expiry;
+      err_rollover_o <= rollover;
+      retrain_req_o  <= rollover;
+    end
+  end
+
+  // ROOM
+  // A new TLP may start when the ring keeps room for the largest TLP on top
+  // of every lane taken, queued or on its way.
+  logic [     PtrW-1:0] ring_used;
+  logic [       PtrW:0] room_needed;
+  logic [       PtrW:0] lanes_committed;
+  logic [          7:0] largest_lanes;
+  logic                 start_ok_q;
+  logic                 lane_stop_q;
+  logic [NewCountW-1:0] new_count_next;
+
+  always_comb begin
+    case (cfg_i.mps)
+      3'd0: largest_lanes = 8'd5;
+      3'd1: largest_lanes = 8'd9;
+      3'd2: largest_lanes = 8'd17;
+      3'd3: largest_lanes = 8'd33;
+      3'd4: largest_lanes = 8'd65;
+      default: largest_lanes = 8'd129;
+    endcase
+  end
+
+  assign ring_used = wr_ptr_q - tail_q;
+  assign lanes_committed = (PtrW + 1)'(ring_used) + (PtrW + 1)'(new_count);
+  assign room_needed = (PtrW + 1)'(RingLanes - InFlightLanes) - (PtrW + 1)'(largest_lanes);
+  assign new_count_next = new_count + NewCountW'(in_valid_i[0]) + NewCountW'(in_valid_i[1]) -
+      NewCountW'(new_pop[0]) - NewCountW'(new_pop[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ok_q  <= 1'b0;
+      lane_stop_q <= 1'b0;
+    end else if (link_reset_i) begin
+      start_ok_q  <= 1'b0;
+      lane_stop_q <= 1'b0;
+    end else begin
+      start_ok_q  <= state_q == RpIdle && !trigger && lanes_committed <= room_needed;
+      lane_stop_q <= new_count_next > NewCountW'(NewLanes - StopFree);
+    end
+  end
+
+  assign start_ok_o  = start_ok_q;
+  assign lane_stop_o = lane_stop_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || link_reset_i); in_is_prefix :
+  assert property (in_valid_i[1] |-> in_valid_i[0]);
+  take_is_offered_prefix :
+  assert property ((out_take_i & ~out_valid_o) == '0 && out_take_i != 2'b10);
+  new_fifo_never_full :
+  assert property (new_count <= NewCountW'(NewLanes));
+  ring_never_over :
+  assert property (ring_used <= PtrW'(RingLanes));
+  unacked_within_ring :
+  assert property (SeqW'(sent_seq_q - ackd_seq) <= SeqW'(RingLanes));
+  no_start_offered_while_pending :
+  assert property (state_q == RpWait |-> !(offer[0] && head[0].sop) && !(offer[1] && head[1].sop));
+  open_tlp_offered :
+  assert property (open_q |-> offer[0]);
+  open_tlp_offered_whole :
+  assert property (open_q && !head[0].eop |-> offer[1]);
+  new_start_in_order :
+  assert property (ring_wr[0] && new_head[0].sop |-> new_head[0].seq == SeqW'(sent_seq_q + 1'b1));
+  reads_only_in_replay :
+  assert property (rd_valid != '0 |-> ring_wr == '0);
+  queue_has_room :
+  assert property (queue_used <= (QueueCountW + 1)'(QueueLanes));
+  rollover_asks_retrain :
+  assert property (err_rollover_o == retrain_req_o);
+`endif
+
+endmodule

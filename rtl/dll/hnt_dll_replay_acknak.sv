@@ -1,0 +1,129 @@
+// Ack and Nak slots of one cycle applied in slot order to ACKD_SEQ.
+module hnt_dll_replay_acknak
+  import hnt_dll_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             link_reset_i,
+    input  logic                             dl_active_i,
+    input  hnt_dll_dllp_t [DllDllpSlots-1:0] dllp_i,
+    input  hnt_dll_seq_t                     sent_seq_i,        // newest TLP sent whole
+    output hnt_dll_seq_t                     ackd_seq_o,
+    output hnt_dll_seq_t                     ackd_next_o,
+    output logic                             progress_o,
+    output logic                             nak_o,
+    output logic                             err_dl_protocol_o
+);
+
+  localparam int unsigned Slots = DllDllpSlots;
+
+  // SLOT STAGE
+  // Whether one number lies at or after another depends on the slots alone
+  // in_window the unacknowledged window, which is under 2,048, so the pairwise
+  // order is registered here and only the window check is left for the
+  // state stage.
+  logic         [Slots-1:0]            act_q;
+  logic         [Slots-1:0]            nak_q;
+  hnt_dll_seq_t [Slots-1:0]            seq_q;
+  logic         [Slots-1:0][Slots-1:0] after_q;  // after_q[j][k]: slot j at or after slot k
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_q <= '0;
+      nak_q <= '0;
+    end else if (link_reset_i) begin
+      act_q <= '0;
+      nak_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        act_q[slot] <= dl_active_i && dllp_i[slot].valid &&
+            (dllp_i[slot].kind == DllpKindAck || dllp_i[slot].kind == DllpKindNak);
+        nak_q[slot] <= dllp_i[slot].kind == DllpKindNak;
+      end
+    end
+  end
+
+  logic [Slots-1:0][Slots-1:0] after;
+
+  always_comb begin
+    hnt_dll_seq_t distance;
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int other = 0; other < Slots; other++) begin
+        distance = dllp_i[slot].seq - dllp_i[other].seq;
+        after[slot][other] = !distance[SeqW-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      seq_q[slot] <= dllp_i[slot].seq;
+    end
+    after_q <= after;
+  end
+
+  // STATE STAGE
+  hnt_dll_seq_t             ackd_q;
+  hnt_dll_seq_t             window;
+  hnt_dll_seq_t [Slots-1:0] offset;
+  logic         [Slots-1:0] in_window;
+  logic         [Slots-1:0] valid;
+  logic         [Slots-1:0] moves;
+
+  assign window = sent_seq_i - ackd_q;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      offset[slot] = seq_q[slot] - ackd_q;
+      in_window[slot] = act_q[slot] && offset[slot] <= window;
+      moves[slot] = offset[slot] != '0;
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      valid[slot] = in_window[slot];
+      for (int other = 0; other < slot; other++) begin
+        if (in_window[other] && !after_q[slot][other]) begin
+          valid[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ackd_next_o = ackd_q;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (valid[slot]) begin
+        ackd_next_o = seq_q[slot];
+      end
+    end
+  end
+
+  assign progress_o = (valid & moves) != '0;
+  assign nak_o      = (valid & nak_q) != '0;
+  assign ackd_seq_o = ackd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ackd_q            <= '1;
+      err_dl_protocol_o <= 1'b0;
+    end else if (link_reset_i) begin
+      ackd_q            <= '1;
+      err_dl_protocol_o <= 1'b0;
+    end else begin
+      ackd_q            <= ackd_next_o;
+      err_dl_protocol_o <= (act_q & ~valid) != '0;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || link_reset_i); window_under_half :
+  assert property (window < SeqW'(MaxUnacked));
+  ackd_inside_window :
+  assert property (SeqW'(ackd_next_o - ackd_q) <= window);
+  progress_moves_ackd :
+  assert property (progress_o == (ackd_next_o != ackd_q));
+`endif
+
+endmodule
