@@ -1,0 +1,4 @@
+-F ../../../../rtl/common/hnt_wrappers.f
+../../../../rtl/dll/hnt_dll_pkg.sv
+-F ../../../../rtl/dll/hnt_dll_replay.f
+tb_hnt_dll_replay.sv
