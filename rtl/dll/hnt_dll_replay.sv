@@ -287,8 +287,11 @@ module hnt_dll_replay
 
   assign unacked = sent_seq_q != ackd_seq;
   assign expiry = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
-  assign trigger = nak_valid || expiry;
-  assign replay_start = state_q == RpWait && !open_q && !wr_busy;
+  // A Nak or an expiry that leaves nothing unacknowledged starts no replay.
+  assign trigger = (nak_valid || expiry) && ackd_next != sent_seq_q;
+  // The start waits for the ring tail of the current ACKD_SEQ and for the
+  // last new lane to be written, which frees the bank ports for reading.
+  assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q;
   assign replay_done = state_q == RpRun && rd_left == '0 && ring_rd_valid == '0 &&
       queue_count == '0;
   assign replay_num_base = progress ? 2'd0 : replay_num_q;
@@ -344,8 +347,6 @@ module hnt_dll_replay
       sent_seq_q    <= sent_seq_next;
 
       // Tail of the ring
-      // A replay may start from a tail a few Acks old, and then resends
-      // TLPs that are already acknowledged, which the partner drops.
       lookup_q      <= progress;
       lookup_seq_q  <= ackd_next;
       lookup_bank_q <= ackd_next[0];

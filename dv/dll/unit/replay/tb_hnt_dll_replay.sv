@@ -394,6 +394,7 @@ module tb_hnt_dll_replay;
   // the last progress or trigger.
   longint                           timer_count;
   int                               last_ackd;
+  bit                               timer_reset                                    [AckLatency];
 
   // CYCLE
   hnt_dll_dllp_t [DllDllpSlots-1:0] forced_slots;  // sent by the next step instead
@@ -430,19 +431,22 @@ module tb_hnt_dll_replay;
     timer_count = 0;
     last_ackd   = 0;
     for (int stage = 0; stage < AckLatency; stage++) begin
+      timer_reset[stage] = 1'b0;
+    end
+    for (int stage = 0; stage < AckLatency; stage++) begin
       expect_ackd[stage] = 0;
       expect_err[stage]  = 1'b0;
     end
   endtask
 
+  // A Nak or expiry that leaves nothing unacknowledged starts no replay.
   task automatic trigger(longint from);
-    trigger_times.push_back(from);
     if (unacked() > 0) begin
+      trigger_times.push_back(from);
       owed      = 1'b1;
       owed_from = from;
       owed_idle = 0;
     end
-    timer_count = 0;
   endtask
 
   // One cycle at the falling edge: check the outputs the last rising edge
@@ -476,6 +480,7 @@ module tb_hnt_dll_replay;
              "REPLAY_TIMER expired after %0d cycles, limit %0d", timer_count, cfg.replay_limit));
       end
       trigger(cycle);
+      timer_count = 0;
     end
     if (err_rollover) begin
       rollover_count++;
@@ -493,13 +498,13 @@ module tb_hnt_dll_replay;
     stop_cycles += int'(lane_stop);
     closed_cycles += int'(!start_ok);
 
-    // Timer bound: counting cycles while TLPs are unacknowledged
-    if (ackd != last_ackd || unacked() == 0) begin
+    // Timer bound: counting cycles while TLPs are unacknowledged. Progress
+    // and Naks reach the timer AckLatency cycles after their slots.
+    if (timer_reset[AckLatency-1] || unacked() == 0) begin
       timer_count = 0;
     end else if (!phy_recovery) begin
       timer_count++;
     end
-    last_ackd = ackd;
 
     // Mux takes of this cycle
     mux_cycle(take_next);
@@ -525,6 +530,11 @@ module tb_hnt_dll_replay;
     apply_slots(slots_next, slot_err, slot_nak);
     expect_ackd[0] = ackd;
     expect_err[0]  = slot_err;
+    for (int stage = AckLatency - 1; stage > 0; stage--) begin
+      timer_reset[stage] = timer_reset[stage-1];
+    end
+    timer_reset[0] = ackd != last_ackd || slot_nak;
+    last_ackd = ackd;
     if (slot_nak) begin
       if (trace) begin
         $display("[%0d] nak applied, ackd %0d sent %0d", cycle, ackd, sent);
