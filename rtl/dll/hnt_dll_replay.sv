@@ -32,12 +32,14 @@ module hnt_dll_replay
 );
 
   localparam int unsigned PtrW = $clog2(RingLanes) + 1;
-  localparam int unsigned NewBankDepth = 16;
-  localparam int unsigned NewLanes = 2 * NewBankDepth;
+  localparam int unsigned NewBanks = 4;
+  localparam int unsigned NewBankDepth = 8;
+  localparam int unsigned NewLanes = NewBanks * NewBankDepth;
   localparam int unsigned NewCountW = $clog2(NewLanes + 1);
   localparam int unsigned StopFree = 2 * (LcrcLatency + 3);  // free entries that raise lane_stop
+  localparam int unsigned QueueBanks = 2;
   localparam int unsigned QueueBankDepth = 4;
-  localparam int unsigned QueueLanes = 2 * QueueBankDepth;
+  localparam int unsigned QueueLanes = QueueBanks * QueueBankDepth;
   localparam int unsigned QueueCountW = $clog2(QueueLanes + 1);
   // Lanes emitted by the framer but not yet seen here: its lane FIFO, the
   // LCRC stages and the registers between.
@@ -95,6 +97,7 @@ module hnt_dll_replay
   logic          [NewCountW-1:0] new_count;
 
   hnt_dll_replay_lanes #(
+      .Banks    (NewBanks),
       .BankDepth(NewBankDepth)
   ) u_new (
       .clk       (clk),
@@ -115,6 +118,7 @@ module hnt_dll_replay
   logic          [QueueCountW-1:0] queue_count;
 
   hnt_dll_replay_lanes #(
+      .Banks    (QueueBanks),
       .BankDepth(QueueBankDepth)
   ) u_queue (
       .clk       (clk),

@@ -2,10 +2,12 @@
 module hnt_dll_replay_lanes
   import hnt_dll_pkg::*;
 #(
+    parameter  int unsigned Banks     = 2,
     parameter  int unsigned BankDepth = 16,
-    localparam int unsigned Depth     = 2 * BankDepth,
+    localparam int unsigned Depth     = Banks * BankDepth,
     localparam int unsigned CountW    = $clog2(Depth + 1),
-    localparam int unsigned BankCw    = $clog2(BankDepth + 1)
+    localparam int unsigned BankCw    = $clog2(BankDepth + 1),
+    localparam int unsigned BankW     = $clog2(Banks)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -17,34 +19,38 @@ module hnt_dll_replay_lanes
     output logic          [  CountW-1:0] count_o
 );
 
-  // Lane k of a cycle goes to the bank after the one that took lane k-1, so
-  // the two heads are always the two oldest lanes.
-  logic                                     wr_bank_q;
-  logic                                     rd_bank_q;
-  logic          [DllLanes-1:0]             bank_push;
-  hnt_dll_lane_t [DllLanes-1:0]             bank_in;
-  logic          [DllLanes-1:0]             bank_ready;
-  logic          [DllLanes-1:0]             bank_valid;
-  logic          [DllLanes-1:0]             bank_pop;
-  hnt_dll_lane_t [DllLanes-1:0]             bank_out;
-  logic          [DllLanes-1:0][BankCw-1:0] bank_count;
+  // Lanes go to the banks in turn, so the heads of the next banks in turn
+  // are always the oldest lanes. Banks keep each flop array under the
+  // synthesis memory limit.
+  logic          [BankW-1:0]             wr_bank_q;
+  logic          [BankW-1:0]             rd_bank_q;
+  logic          [Banks-1:0]             bank_push;
+  hnt_dll_lane_t [Banks-1:0]             bank_in;
+  logic          [Banks-1:0]             bank_ready;
+  logic          [Banks-1:0]             bank_valid;
+  logic          [Banks-1:0]             bank_pop;
+  hnt_dll_lane_t [Banks-1:0]             bank_out;
+  logic          [Banks-1:0][BankCw-1:0] bank_count;
 
   always_comb begin
+    logic [BankW-1:0] bank;
     bank_push = '0;
     bank_pop  = '0;
-    bank_in   = in_lane_i;
+    bank_in   = '0;
     for (int slot = 0; slot < DllLanes; slot++) begin
+      bank = wr_bank_q + BankW'(slot);
       if (in_valid_i[slot]) begin
-        bank_push[wr_bank_q^slot[0]] = 1'b1;
-        bank_in[wr_bank_q^slot[0]]   = in_lane_i[slot];
+        bank_push[bank] = 1'b1;
+        bank_in[bank]   = in_lane_i[slot];
       end
+      bank = rd_bank_q + BankW'(slot);
       if (pop_i[slot]) begin
-        bank_pop[rd_bank_q^slot[0]] = 1'b1;
+        bank_pop[bank] = 1'b1;
       end
     end
   end
 
-  for (genvar bank = 0; bank < DllLanes; bank++) begin : g_bank
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     hnt_fifo #(
         .data_t(hnt_dll_lane_t),
         .Depth (BankDepth)
@@ -62,20 +68,26 @@ module hnt_dll_replay_lanes
     );
   end
 
-  assign out_lane_o[0] = bank_out[rd_bank_q];
-  assign out_lane_o[1] = bank_out[!rd_bank_q];
-  assign count_o = CountW'(bank_count[0]) + CountW'(bank_count[1]);
+  always_comb begin
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      out_lane_o[slot] = bank_out[rd_bank_q+BankW'(slot)];
+    end
+    count_o = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      count_o = count_o + CountW'(bank_count[bank]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_bank_q <= 1'b0;
-      rd_bank_q <= 1'b0;
+      wr_bank_q <= '0;
+      rd_bank_q <= '0;
     end else if (clear_i) begin
-      wr_bank_q <= 1'b0;
-      rd_bank_q <= 1'b0;
+      wr_bank_q <= '0;
+      rd_bank_q <= '0;
     end else begin
-      wr_bank_q <= wr_bank_q ^ (^in_valid_i);
-      rd_bank_q <= rd_bank_q ^ (^pop_i);
+      wr_bank_q <= wr_bank_q + BankW'(in_valid_i[0]) + BankW'(in_valid_i[1]);
+      rd_bank_q <= rd_bank_q + BankW'(pop_i[0]) + BankW'(pop_i[1]);
     end
   end
 
@@ -91,9 +103,11 @@ module hnt_dll_replay_lanes
   assert property ((bank_push & ~bank_ready) == '0);
   pop_only_present :
   assert property ((bank_pop & ~bank_valid) == '0);
-  banks_balanced :
-  assert property (bank_count[rd_bank_q] == bank_count[!rd_bank_q] ||
-                   bank_count[rd_bank_q] == bank_count[!rd_bank_q] + 1'b1);
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_balance
+    oldest_bank_fullest :
+    assert property (bank_count[bank] <= bank_count[rd_bank_q] &&
+                     {1'b0, bank_count[bank]} + 1'b1 >= {1'b0, bank_count[rd_bank_q]});
+  end
 `endif
 
 endmodule
