@@ -62,8 +62,9 @@ module hnt_dll_replay
   logic          [PtrW-1:0] wr_ptr_q;  // next ring lane of a first transmission
   logic          [PtrW-1:0] tail_q;  // oldest unacknowledged lane
   hnt_dll_seq_t             tail_seq_q;  // newest TLP before tail_q
-  logic                     lookup_q;  // tail_q being looked up
-  hnt_dll_seq_t             lookup_seq_q;
+  logic                     lookup_q;  // ACKD_SEQ moved, its record is read
+  logic                     read_q;  // record data of read_seq_q arrives
+  hnt_dll_seq_t             read_seq_q;
   hnt_dll_seq_t             sent_seq_q;  // newest TLP taken whole
   logic                     trigger;
   logic                     replay_start;
@@ -205,7 +206,7 @@ module hnt_dll_replay
 
   // RECORDS
   logic [DllLanes-1:0][PtrW-1:0] record_rdata;
-  logic                          lookup_bank_q;
+  logic                          read_bank_q;
 
   for (genvar bank = 0; bank < DllLanes; bank++) begin : g_record
     hnt_ram_1r1w #(
@@ -216,8 +217,8 @@ module hnt_dll_replay
         .we_i   (record_we[bank]),
         .waddr_i(record_waddr[bank]),
         .wdata_i(record_wdata[bank]),
-        .re_i   (progress && ackd_next[0] == bank[0]),
-        .raddr_i(ackd_next[RecordAw:1]),
+        .re_i   (lookup_q && ackd_seq[0] == bank[0]),
+        .raddr_i(ackd_seq[RecordAw:1]),
         .rdata_o(record_rdata[bank])
     );
   end
@@ -295,7 +296,7 @@ module hnt_dll_replay
   assign trigger = (nak_valid || expiry) && ackd_next != sent_seq_q;
   // The start waits for the ring tail of the current ACKD_SEQ and for the
   // last new lane to be written, which frees the bank ports for reading.
-  assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q;
+  assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q && !read_q;
   assign replay_done = state_q == RpRun && rd_left == '0 && ring_rd_valid == '0 &&
       queue_count == '0;
   assign replay_num_base = progress ? 2'd0 : replay_num_q;
@@ -310,8 +311,9 @@ module hnt_dll_replay
       tail_q         <= '0;
       tail_seq_q     <= '1;
       lookup_q       <= 1'b0;
-      lookup_seq_q   <= '1;
-      lookup_bank_q  <= 1'b0;
+      read_q         <= 1'b0;
+      read_seq_q     <= '1;
+      read_bank_q    <= 1'b0;
       sent_seq_q     <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
@@ -329,8 +331,9 @@ module hnt_dll_replay
       tail_q         <= '0;
       tail_seq_q     <= '1;
       lookup_q       <= 1'b0;
-      lookup_seq_q   <= '1;
-      lookup_bank_q  <= 1'b0;
+      read_q         <= 1'b0;
+      read_seq_q     <= '1;
+      read_bank_q    <= 1'b0;
       sent_seq_q     <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
@@ -347,16 +350,19 @@ module hnt_dll_replay
       end else if (out_take_i[0]) begin
         open_q <= !head[0].eop;
       end
-      wr_ptr_q      <= wr_ptr_next;
-      sent_seq_q    <= sent_seq_next;
+      wr_ptr_q    <= wr_ptr_next;
+      sent_seq_q  <= sent_seq_next;
 
       // Tail of the ring
-      lookup_q      <= progress;
-      lookup_seq_q  <= ackd_next;
-      lookup_bank_q <= ackd_next[0];
-      if (lookup_q) begin
-        tail_q     <= record_rdata[lookup_bank_q];
-        tail_seq_q <= lookup_seq_q;
+      // The record is read from the registered ACKD_SEQ, which keeps the
+      // read mux off the Ack/Nak loop.
+      lookup_q    <= progress;
+      read_q      <= lookup_q;
+      read_seq_q  <= ackd_seq;
+      read_bank_q <= ackd_seq[0];
+      if (read_q) begin
+        tail_q     <= record_rdata[read_bank_q];
+        tail_seq_q <= read_seq_q;
       end
 
       // Replay state
