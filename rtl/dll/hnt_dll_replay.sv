@@ -44,6 +44,9 @@ module hnt_dll_replay
   // Lanes emitted by the framer but not yet seen here: its lane FIFO, the
   // LCRC stages and the registers between.
   localparam int unsigned InFlightLanes = 40;
+  localparam int unsigned QuietCycles = 16;  // framer and LCRC stages drained
+  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
+  localparam int unsigned QuietLanes = 2;
   // Lanes of a TLP that must be at hand before its start is offered, so the
   // rest follows without a gap at two lanes a cycle.
   localparam int unsigned LeadLanes = 4;
@@ -419,12 +422,20 @@ module hnt_dll_replay
   end
 
   // ROOM
-  // A new TLP may start when the ring keeps room for the largest TLP on top
-  // of every lane taken, queued or on its way.
+  // A new TLP may start when the ring keeps room for the largest TLP beside
+  // every lane taken, queued or still expected of the TLP arriving. While
+  // lanes flow, those emitted by the framer and not yet seen here are
+  // covered by a fixed reserve. Once start_ok has been low for QuietCycles
+  // with lane_stop low, they have all arrived, and only two lanes are kept
+  // for a one-lane TLP that may start beside the next one.
   logic [     PtrW-1:0] ring_used;
-  logic [       PtrW:0] room_needed;
   logic [       PtrW:0] lanes_committed;
+  logic [       PtrW:0] room_busy;
+  logic [       PtrW:0] room_quiet;
   logic [          7:0] largest_lanes;
+  logic [          7:0] incoming_left_q;  // lanes still to come of the TLP arriving
+  logic [          7:0] incoming_left_next;
+  logic [   QuietW-1:0] quiet_q;
   logic                 start_ok_q;
   logic                 lane_stop_q;
   logic [NewCountW-1:0] new_count_next;
@@ -440,22 +451,49 @@ module hnt_dll_replay
     endcase
   end
 
+  always_comb begin
+    logic [7:0] len_lanes;
+    incoming_left_next = incoming_left_q;
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      len_lanes = in_lane_i[slot].len_dw[TlpLenW-1:3] + 8'(in_lane_i[slot].len_dw[2:0] != '0);
+      if (in_valid_i[slot] && in_lane_i[slot].sop) begin
+        incoming_left_next = len_lanes - 1'b1;
+      end else if (in_valid_i[slot] && incoming_left_next != '0) begin
+        incoming_left_next = incoming_left_next - 1'b1;
+      end
+    end
+  end
+
   assign ring_used = wr_ptr_q - tail_q;
-  assign lanes_committed = (PtrW + 1)'(ring_used) + (PtrW + 1)'(new_count);
-  assign room_needed = (PtrW + 1)'(RingLanes - InFlightLanes) - (PtrW + 1)'(largest_lanes);
+  assign lanes_committed = (PtrW + 1)'(ring_used) + (PtrW + 1)'(new_count) +
+      (PtrW + 1)'(incoming_left_q);
+  assign room_busy = (PtrW + 1)'(RingLanes - InFlightLanes) - (PtrW + 1)'(largest_lanes);
+  assign room_quiet = (PtrW + 1)'(RingLanes - QuietLanes) - (PtrW + 1)'(largest_lanes);
   assign new_count_next = new_count + NewCountW'(in_valid_i[0]) + NewCountW'(in_valid_i[1]) -
       NewCountW'(new_pop[0]) - NewCountW'(new_pop[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_ok_q  <= 1'b0;
-      lane_stop_q <= 1'b0;
+      start_ok_q      <= 1'b0;
+      lane_stop_q     <= 1'b0;
+      incoming_left_q <= '0;
+      quiet_q         <= '0;
     end else if (link_reset_i) begin
-      start_ok_q  <= 1'b0;
-      lane_stop_q <= 1'b0;
+      start_ok_q      <= 1'b0;
+      lane_stop_q     <= 1'b0;
+      incoming_left_q <= '0;
+      quiet_q         <= '0;
     end else begin
-      start_ok_q  <= state_q == RpIdle && !trigger && lanes_committed <= room_needed;
+      start_ok_q <= state_q == RpIdle && !trigger &&
+          (lanes_committed <= room_busy ||
+           (quiet_q == QuietW'(QuietCycles) && lanes_committed <= room_quiet));
       lane_stop_q <= new_count_next > NewCountW'(NewLanes - StopFree);
+      incoming_left_q <= incoming_left_next;
+      if (start_ok_q || lane_stop_q) begin
+        quiet_q <= '0;
+      end else if (quiet_q != QuietW'(QuietCycles)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
     end
   end
 

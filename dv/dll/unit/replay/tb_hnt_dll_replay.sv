@@ -66,6 +66,7 @@ module tb_hnt_dll_replay;
   int    nak_pct;  // share of Naks among those slots
   int    bad_pct;  // share of out-of-range numbers
   int    max_len;  // longest TLP in DWs with its LCRC
+  int    fixed_len;  // every TLP this long, when set
   int    recovery_pct;
   bit    acks_on;
   bit    check_rollover;  // only timeouts trigger replays
@@ -144,9 +145,14 @@ module tb_hnt_dll_replay;
     for (int slot = 0; slot < DllLanes; slot++) begin
       if (frame_tlp < 0) begin
         if (generated < tlp_budget && start_ok && dl_active && $urandom_range(99) >= idle_pct) begin
-          make_tlp($urandom_range(4, max_len));
+          make_tlp(fixed_len > 0 ? fixed_len : $urandom_range(4, max_len));
           frame_tlp = generated - 1;
           frame_pos = 0;
+          // the framer may hold a started TLP in its own FIFO for a while
+          if ($urandom_range(99) < start_pause_pct) begin
+            frame_pause = $urandom_range(1, 4);
+            break;
+          end
         end else begin
           break;
         end
@@ -698,6 +704,25 @@ module tb_hnt_dll_replay;
     step();
   endtask
 
+  // No Acks, TLPs of the largest size at MPS 512 (17 lanes): the ring takes
+  // exactly floor(512 / 17) = 30 of them before start_ok stays low.
+  task automatic run_ring_fill();
+    acks_on = 1'b0;
+    cfg.mps = 3'd2;
+    cfg.replay_limit = 16'hffff;
+    fixed_len = 133;
+    tlp_budget = 100;
+    repeat (3000) step();
+    if (sent != 30) begin
+      fail($sformatf("%0d TLPs of 17 lanes sent into an empty ring, expected 30", sent));
+    end
+    if (generated != 30) begin
+      fail($sformatf("%0d TLPs started, expected 30", generated));
+    end
+    acks_on = 1'b1;
+    drain(20000);
+  endtask
+
   // Link reset in mid-traffic, then traffic again from sequence 0.
   task automatic run_link_reset();
     tlp_budget = 1000000;
@@ -734,6 +759,7 @@ module tb_hnt_dll_replay;
     if (!$value$plusargs("nak_pct=%d", nak_pct)) nak_pct = 5;
     if (!$value$plusargs("bad_pct=%d", bad_pct)) bad_pct = 0;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 70;
+    if (!$value$plusargs("fixed_len=%d", fixed_len)) fixed_len = 0;
     if (!$value$plusargs("recovery_pct=%d", recovery_pct)) recovery_pct = 0;
     if (!$value$plusargs("tlps=%d", tlp_budget)) tlp_budget = 2000;
     acks_on = 1'b1;
@@ -762,6 +788,7 @@ module tb_hnt_dll_replay;
       "idle": run_idle();
       "nak_at_ackd": run_nak_at_ackd();
       "link_reset": run_link_reset();
+      "ring_fill": run_ring_fill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
