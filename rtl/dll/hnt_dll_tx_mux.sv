@@ -38,7 +38,8 @@ module hnt_dll_tx_mux
 
   // A non-required UpdateFC moves up to the required tier after this many
   // ready cycles, which leaves room inside the 64-cycle bound for the lanes
-  // ahead of it once a TLP in progress ends.
+  // ahead of it once a TLP in progress ends, and for the other types of the
+  // same update behind it.
   localparam int unsigned FcAgeLimit = 32;
   localparam int unsigned FcAgeW = $clog2(FcAgeLimit + 1);
 
@@ -223,7 +224,9 @@ module hnt_dll_tx_mux
         out_valid_q <= (pick[0] != PickNone);
         in_tlp_q    <= in_tlp_next;
       end
-      if (!fc_valid_i || fc_taken_o) begin
+      // The age carries over to an UpdateFC that follows the one taken
+      // with no idle cycle, because both answer the same update request.
+      if (!fc_valid_i) begin
         fc_age_q <= '0;
       end else if (phy_tx_ready_i && fc_age_q < FcAgeW'(FcAgeLimit)) begin
         fc_age_q <= fc_age_q + 1'b1;

@@ -332,6 +332,7 @@ module tb_hnt_dll_tx_mux;
   int                   fc_wait;  // ready cycles the UpdateFC has waited after the TLP in progress
   int                   fc_age;  // ready cycles since its request
   bit                   fc_blocked;  // the TLP in progress at its request has not ended
+  bit                   fc_follows;  // the UpdateFC before was taken in the last cycle
   int                   sent_tlp_lanes;
   int                   sent_dllps;
   int                   fc_early_count;
@@ -373,14 +374,18 @@ module tb_hnt_dll_tx_mux;
     if ($urandom_range(3) == 0) begin
       acknak_seq = SeqW'($urandom());
     end
+    // an UpdateFC right behind the one taken keeps its age
     if (!fc_valid && $urandom_range(99) < fc_pct) begin
       fc_valid   = 1'b1;
       fc_body    = $urandom();
       fc_urgent  = $urandom_range(99) < urgent_pct;
       fc_wait    = 0;
-      fc_age     = 0;
       fc_blocked = open;
+      if (!fc_follows) begin
+        fc_age = 0;
+      end
     end
+    fc_follows = 1'b0;
     if (!feat_valid && $urandom_range(99) < feat_pct) begin
       feat_valid = 1'b1;
       feat_body  = $urandom();
@@ -466,7 +471,10 @@ module tb_hnt_dll_tx_mux;
       ack_due = 1'b0;
       nak_due = 1'b0;
     end
-    if (fc_seen) fc_valid = 1'b0;
+    if (fc_seen) begin
+      fc_valid   = 1'b0;
+      fc_follows = 1'b1;
+    end
     if (feat_seen) feat_valid = 1'b0;
   endtask
 
@@ -516,6 +524,7 @@ module tb_hnt_dll_tx_mux;
     held = 1'b0;
     fc_wait = 0;
     fc_age = 0;
+    fc_follows = 1'b0;
     fc_blocked = 1'b0;
     sent_tlp_lanes = 0;
     sent_dllps = 0;
