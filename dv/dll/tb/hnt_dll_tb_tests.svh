@@ -1,0 +1,533 @@
+  // ====================================================================
+  // TESTS
+
+  task automatic start(hnt_dll_cfg_t c);
+    reset_block(c);
+  endtask
+
+  task automatic require(bit condition, string what);
+    if (!condition) tb_fail({"test condition not met: ", what});
+    else rm.checks++;
+  endtask
+
+  // Waits for a condition with a cycle limit
+  `define WAIT_FOR(COND, LIMIT, WHAT) \
+    begin \
+      longint wait_start; \
+      wait_start = cycle; \
+      while (!(COND)) begin \
+        @(posedge clk); \
+        if (cycle - wait_start > (LIMIT)) begin \
+          tb_fail({"timed out waiting for ", WHAT}); \
+          break; \
+        end \
+      end \
+    end
+
+  // NORMAL TRAFFIC
+  task automatic test_normal();
+    start(base_cfg());
+    traffic(600, 600, 0);
+    min_checks = 1200;
+  endtask
+
+  task automatic test_short_pack();
+    int unsigned two_starts;
+    longint t0;
+    tl_tx_idle_pct = 0;
+    tl_tx_pack2_pct = 100;
+    link.dut_idle_pct = 0;
+    link.dut_pack2_pct = 100;
+    partner.init_hdr = '{120, 120, 0};
+    partner.init_data = '{2000, 2000, 0};
+    partner.drain_max = 20;
+    tl_alloc_init_hdr = '{120, 120, 0};
+    tl_alloc_init_data = '{2000, 2000, 0};
+    start(base_cfg());
+    t0 = cycle;
+    fork
+      traffic(2000, 2000, 1);
+      forever begin
+        @(posedge clk);
+        if (phy_tx_valid && phy_tx_ready && phy_tx_sop == 2'b11) two_starts++;
+      end
+    join_any
+    disable fork;
+    $display("FIGURE dll_short_pack_cycles %0d", cycle - t0);
+    $display("FIGURE dll_short_pack_two_start_beats %0d", two_starts);
+    min_checks = 4000;
+  endtask
+
+  // NAK AND REPLAY
+  task automatic test_nak_replay();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    link.partner_tlp_corrupt_pct = 6;
+    link.partner_tlp_drop_pct = 2;
+    traffic(800, 200, 0);
+    require(rm.replays_seen > 0, "replays on the PHY");
+    require(partner.naks_out > 0, "Naks from the partner");
+    min_checks = 1000;
+  endtask
+
+  // REPLAY TIMER, with Recovery holding it
+  task automatic test_replay_timeout();
+    hnt_dll_cfg_t c;
+    longint gap;
+    c = base_cfg();
+    c.replay_limit = 300;
+    start(c);
+    expect_no_timeout = 0;
+    retrain_recovery = 0;
+    link.dut_acknak_drop = 1;
+    queue_tl(5, 1);
+    `WAIT_FOR(timeout_cycles.size() >= 1, 2000, "the first Replay Timer Timeout")
+    gap = timeout_cycles[0] - first_tx_cycle;
+    require(gap >= 300 - 16 && gap <= 300 + 40,
+            $sformatf("first timeout %0d cycles after the first TLP, limit 300", gap));
+    `WAIT_FOR(timeout_cycles.size() >= 2, 2000, "the second timeout")
+    gap = timeout_cycles[1] - timeout_cycles[0];
+    require(gap >= 300 - 8 && gap <= 300 + 40, $sformatf("second timeout %0d cycles after the first", gap));
+    recovery_left = 201;
+    `WAIT_FOR(timeout_cycles.size() >= 3, 3000, "the third timeout")
+    gap = timeout_cycles[2] - timeout_cycles[1];
+    require(gap >= 500 - 8 && gap <= 500 + 40,
+            $sformatf("timeout %0d cycles after the last with 200 cycles of Recovery", gap));
+    require(rm.replays_seen >= 3 * 5, "every unacknowledged TLP replayed on each timeout");
+    require(rollover_cycles.size() == 0, "no rollover after three replays");
+    link.dut_acknak_drop = 0;
+    traffic(100, 100, 0);
+    min_checks = 200;
+  endtask
+
+  // REPLAY_NUM ROLLOVER AND RETRAIN
+  task automatic test_replay_rollover();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.replay_limit = 200;
+    start(c);
+    expect_no_timeout = 0;
+    link.dut_acknak_drop = 1;
+    queue_tl(6, 0);
+    `WAIT_FOR(timeout_cycles.size() >= 4, 4000, "four timeouts")
+    wait_cycles(10);
+    require(rollover_cycles.size() == 1, $sformatf("one rollover after four timeouts, seen %0d", rollover_cycles.size()));
+    if (rollover_cycles.size() > 0) begin
+      longint gap;
+      gap = rollover_cycles[0] - timeout_cycles[3];
+      require(gap >= -4 && gap <= 4, $sformatf("rollover %0d cycles from the fourth timeout", gap));
+      require(rollover_cycles[0] > timeout_cycles[2] + 4, "no rollover at the third timeout");
+    end
+    require(retrain_count == 1, "one retrain request");
+    `WAIT_FOR(recovery_left == 0, 200, "Recovery to end")
+    link.dut_acknak_drop = 0;
+    traffic(200, 200, 0);
+    min_checks = 300;
+  endtask
+
+  // SEQUENCE WRAP
+  task automatic test_seq_wrap();
+    tl_tx_idle_pct = 0;
+    link.dut_idle_pct = 0;
+    partner.init_hdr = '{120, 120, 0};
+    partner.init_data = '{2000, 2000, 0};
+    tl_alloc_init_hdr = '{120, 120, 0};
+    tl_alloc_init_data = '{2000, 2000, 0};
+    start(base_cfg());
+    traffic(4300, 4300, 1, 200_000);
+    require(rm.taken.size() > 4096 && rm.partner_sent.size() > 4096, "more than 4,096 TLPs each way");
+    min_checks = 8600;
+  endtask
+
+  // DUPLICATES: the block's Acks are lost, so the partner replays TLPs the block has
+  task automatic test_duplicates();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    partner.replay_limit = 250;
+    link.partner_acknak_drop = 1;
+    queue_partner(60, 0);
+    wait_cycles(1500);
+    require(rm.rx_dups > 0, "duplicates reached the block");
+    link.partner_acknak_drop = 0;
+    traffic(100, 100, 0);
+    min_checks = 200;
+  endtask
+
+  // BAD LCRC toward the block
+  task automatic test_bad_lcrc();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    link.dut_tlp_corrupt_pct = 6;
+    traffic(200, 800, 0);
+    require(rm.exp_err[DllErrBadTlp] > 0, "Bad TLPs injected");
+    min_checks = 1000;
+  endtask
+
+  // NULLIFIED TLPs both ways
+  task automatic test_nullified();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    link.dut_tlp_null_pct = 6;
+    link.partner_tlp_null_pct = 6;
+    traffic(500, 500, 0);
+    require(link.faults.exists("to block TLP nullified"), "nullified TLPs toward the block");
+    min_checks = 1000;
+  endtask
+
+  // BAD DLLPs both ways
+  task automatic test_bad_dllp();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    link.dut_dllp_corrupt_pct = 6;
+    link.partner_dllp_corrupt_pct = 6;
+    traffic(500, 500, 0);
+    require(rm.exp_err[DllErrBadDllp] > 0, "bad DLLPs injected");
+    min_checks = 1000;
+  endtask
+
+  // ACK AND NAK OUT OF RANGE, and Acks and Naks at ACKD_SEQ
+  task automatic test_acknak_range();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    queue_tl(600, 0);
+    queue_partner(200, 0);
+    for (int k = 0; k < 60; k++) begin
+      wait_cycles($urandom_range(60, 10));
+      if (!dl_active) continue;
+      case ($urandom_range(3, 0))
+        0, 1: partner.inject_dllp(dllp_acknak($urandom_range(1, 0), 12'(rm.ackd - 1 - $urandom_range(500, 0))));
+        2: partner.inject_dllp(dllp_acknak(0, rm.ackd));
+        default: partner.inject_dllp(dllp_acknak(1, rm.ackd));
+      endcase
+    end
+    drain();
+    require(rm.exp_err[DllErrDlProtocol] > 0, "out-of-range Acks and Naks presented");
+    min_checks = 800;
+  endtask
+
+  // NAK OR ACK DURING A REPLAY
+  task automatic test_overlap(bit second_nak);
+    hnt_dll_cfg_t c;
+    int unsigned seen;
+    c = base_cfg();
+    c.mps = 3'd2;  // 512 bytes
+    c.replay_limit = 16'd20000;
+    partner.init_data = '{2047, 256, 0};
+    start(c);
+    expect_no_timeout = 0;
+    partner.acks_on = 0;
+    queue_tl(40, 2);
+    `WAIT_FOR(rm.sent_new >= 30, 5000, "30 TLPs sent")
+    for (int round = 0; round < 4; round++) begin
+      seen = rm.replays_seen;
+      partner.inject_dllp(dllp_acknak(1, rm.ackd));
+      `WAIT_FOR(rm.replays_seen >= seen + 2, 2000, "a replay in progress")
+      if (second_nak) partner.inject_dllp(dllp_acknak(1, 12'(partner.nrs - 1 - $urandom_range(3, 0))));
+      else partner.inject_dllp(dllp_acknak(0, 12'(partner.nrs - 1 - $urandom_range(3, 0))));
+      wait_cycles(400);
+    end
+    partner.acks_on = 1;
+    traffic(60, 60, 0);
+    require(rm.replays_seen >= 8, "replays overlapped by Acks or Naks");
+    min_checks = 150;
+  endtask
+
+  // FULL REPLAY BUFFER AND THE SEQUENCE WINDOW
+  int unsigned ring_worst;
+  bit          ring_check_on;
+
+  always @(posedge clk)
+    if (ring_check_on && settled) begin
+      int unsigned lanes;
+      lanes = rm.unacked_lanes();
+      if (lanes > ring_worst) ring_worst = lanes;
+      if (lanes > 512) tb_fail($sformatf("%0d lanes unacknowledged, the replay buffer holds 512", lanes));
+      if (seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)) > 2048 && rm.sent_new > 0)
+        tb_fail("more than 2,048 TLPs unacknowledged");
+    end
+
+  task automatic fill_ring(int unsigned count, int unsigned shape, int unsigned least_tlps);
+    int unsigned last;
+    int unsigned unacked;
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.replay_limit = 16'd60000;
+    partner.init_hdr = '{127, 0, 0};
+    partner.init_data = '{2047, 0, 0};
+    partner.drain_max = 10;
+    start(c);
+    ring_check_on = 1;
+    partner.acks_on = 0;
+    queue_tl(count, shape);
+    last = 0;
+    // stalled when nothing new has left for 300 cycles
+    while (1) begin
+      wait_cycles(300);
+      if (rm.sent_new == last) break;
+      last = rm.sent_new;
+      if (cycle > cycle_limit - 20000) break;
+    end
+    unacked = seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1));
+    $display("FIGURE dll_ring_stall_tlps_shape%0d %0d", shape, unacked);
+    $display("FIGURE dll_ring_stall_lanes_shape%0d %0d", shape, ring_worst);
+    require(unacked >= least_tlps, $sformatf("%0d TLPs unacknowledged at the stall, at least %0d expected",
+                                             unacked, least_tlps));
+    require(tx_valid && tx_wait, "the TL held by tx_wait at the stall");
+    partner.acks_on = 1;
+    drain(200_000);
+    min_checks = count;
+  endtask
+
+  // DATA LINK FEATURE EXCHANGE
+  task automatic test_feature(bit dut_on, bit dut_scaled, bit partner_on, bit partner_scaled);
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.feature_en = dut_on;
+    c.scaled_fc_en = dut_scaled;
+    partner.feature_mode = partner_on;
+    partner.feature_scaled = partner_scaled;
+    start(c);
+    traffic(150, 150, 0);
+    // Second link with the exchange the other way round on the partner
+    link_down();
+    partner.feature_mode = !partner_on;
+    link_up_wait();
+    traffic(150, 150, 0);
+    min_checks = 500;
+  endtask
+
+  // SCALED FLOW CONTROL
+  task automatic test_scaled(logic [1:0] code);
+    int unsigned factor;
+    factor = 1 << scale_shift(code);
+    partner.feature_mode = 1;
+    partner.feature_scaled = 1;
+    partner.hdr_scale = code;
+    partner.data_scale = code;
+    partner.init_hdr = '{100 * factor, 60 * factor, 0};
+    partner.init_data = '{1500 * factor, 200 * factor, 0};
+    partner.drain_max = 200;
+    start(base_cfg());
+    require(status.scaled_fc, "Scaled Flow Control active");
+    traffic(900, 300, 0);
+    min_checks = 1200;
+  endtask
+
+  // LINK DOWN IN MID-PACKET
+  task automatic test_linkdown_tx();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.mps = 3'd2;
+    partner.init_data = '{2047, 256, 0};
+    start(c);
+    for (int round = 0; round < 3; round++) begin
+      queue_tl(100, 2);
+      queue_partner(30, 0);
+      `WAIT_FOR(mon_open && tx_cur != null && rm.sent_new > 5, 5000, "a TLP in progress on both ports")
+      link_down();
+      link_up_wait();
+    end
+    drain();
+    require(rm.lost_tx > 0, "TLPs lost at link down");
+    min_checks = 300;
+  endtask
+
+  task automatic test_linkdown_rx();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.mps = 3'd2;
+    tl_alloc_init_hdr = '{64, 16, 0};
+    tl_alloc_init_data = '{1024, 16, 0};
+    start(c);
+    for (int round = 0; round < 3; round++) begin
+      queue_partner(100, 2);
+      queue_tl(30, 0);
+      `WAIT_FOR(pk_cur != null && rxo_open && rm.rx_delivered > 3, 5000, "a TLP in progress on the receive side")
+      link_down();
+      link_up_wait();
+    end
+    drain();
+    require(rx_closed_at_down >= 2, $sformatf("TLPs closed with a discard beat at link down: %0d", rx_closed_at_down));
+    min_checks = 200;
+  endtask
+
+  // rst_n ALONE IN MID-TRAFFIC
+  task automatic test_reset_mid();
+    start(base_cfg());
+    for (int round = 0; round < 2; round++) begin
+      queue_tl(300, 0);
+      queue_partner(300, 0);
+      wait_cycles($urandom_range(1500, 600));
+      reset_block(base_cfg());
+    end
+    drain();
+    min_checks = 600;
+  endtask
+
+  // TRANSFERS IN THE FIRST CYCLE AFTER EACH RESET
+  task automatic test_first_cycle();
+    dllp_item_t d;
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    start(c);
+    traffic(50, 50, 0);
+
+    // After rst_n, with the PHY's link staying up
+    link.dut_dllp_burst_pct = 0;
+    rst_n <= 0;
+    partner.link_down();
+    link.flush();
+    wait_cycles(5);
+    rm.new_epoch();
+    rm.rx_q.delete();
+    rxo_open = 0;
+    pred_cur = null;
+    fc_model_reset();
+    tl_alloc_reset();
+    mon_open = 0;
+    d.body = dllp_acknak(0, 12'h123);
+    d.crc = ~dllp_crc(d.body);
+    d.due = 0;
+    link.to_dut_dllp.push_back(d);
+    rst_n <= 1;
+    wait_cycles(2);
+    // First cycle: configuration, a TL beat, a credit update and a bad DLLP
+    tx_valid <= 1;
+    tx_data <= {480'h0, 32'h0000_0000, 32'h0000_0000, 32'h0100_0040};
+    tx_sop <= 2'b01;
+    tx_eop <= 2'b01;
+    tx_eop_dw <= '{3'd0, 3'd3};
+    tl_alloc_hdr[0] = tl_alloc_hdr[0] + 1;
+    fc_alloc <= alloc_pack();
+    fc_update_req <= 1;
+    send_cfg(c);
+    require(rm.exp_err[DllErrBadDllp] == 1, "bad DLLP in the first cycle after rst_n counted");
+    link_up_wait();
+    traffic(50, 50, 0);
+
+    // After link down
+    link_down();
+    d.body = dllp_acknak(0, 12'h456);
+    d.crc = ~dllp_crc(d.body);
+    d.due = 0;
+    link.to_dut_dllp.push_back(d);
+    link_up_wait();
+    require(rm.exp_err[DllErrBadDllp] == 2, "bad DLLP in the first cycle after link down counted");
+    traffic(50, 50, 0);
+    min_checks = 150;
+  endtask
+
+  // EIGHT DLLPS A CYCLE
+  task automatic test_dllp_burst();
+    start(base_cfg());
+    link.dut_dllp_burst_pct = 100;
+    partner.acknak_limit = 1;
+    partner.updatefc_interval = 8;
+    queue_tl(400, 1);
+    queue_partner(400, 1);
+    for (int k = 0; k < 1500; k++) begin
+      @(posedge clk);
+      if (dl_active && chance(50)) begin
+        partner.inject_dllp(dllp_acknak(0, rm.ackd));
+        partner.inject_dllp(dllp_acknak(0, rm.ackd));
+      end
+    end
+    drain();
+    require(pk_full_slots > 50, $sformatf("cycles with eight DLLPs: %0d", pk_full_slots));
+    min_checks = 800;
+  endtask
+
+  // RANDOM MIX OF EVERY FAULT
+  task automatic test_random();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.mps = 3'($urandom_range(2, 0));
+    c.acknak_limit = 16'($urandom_range(80, 8));
+    c.replay_limit = 16'($urandom_range(3000, 800));
+    partner.feature_mode = chance(70);
+    partner.hdr_scale = 2'($urandom_range(3, 1));
+    partner.data_scale = partner.hdr_scale;
+    begin
+      int unsigned factor;
+      factor = 1 << scale_shift(partner.hdr_scale);
+      if (!partner.feature_mode) factor = 1;
+      partner.init_hdr = '{60 * factor, 30 * factor, chance(50) ? 0 : 40 * factor};
+      partner.init_data = '{1000 * factor, 100 * factor, chance(50) ? 0 : 800 * factor};
+    end
+    start(c);
+    expect_no_timeout = 0;
+    for (int round = 0; round < 6; round++) begin
+      link.dut_tlp_drop_pct = $urandom_range(2, 0);
+      link.dut_tlp_corrupt_pct = $urandom_range(3, 0);
+      link.dut_tlp_null_pct = $urandom_range(3, 0);
+      link.dut_dllp_drop_pct = $urandom_range(2, 0);
+      link.dut_dllp_corrupt_pct = $urandom_range(3, 0);
+      link.partner_tlp_drop_pct = $urandom_range(2, 0);
+      link.partner_tlp_corrupt_pct = $urandom_range(3, 0);
+      link.partner_tlp_null_pct = $urandom_range(3, 0);
+      link.partner_dllp_drop_pct = $urandom_range(2, 0);
+      link.partner_dllp_corrupt_pct = $urandom_range(3, 0);
+      link.dut_ack_coalesce = chance(50);
+      link.dut_idle_pct = $urandom_range(30, 0);
+      link.dut_pack2_pct = $urandom_range(100, 30);
+      tl_tx_idle_pct = $urandom_range(30, 0);
+      phy_ready_pct = $urandom_range(100, 60);
+      queue_tl(150, 0);
+      queue_partner(150, 0);
+      for (int k = 0; k < 20; k++) begin
+        wait_cycles($urandom_range(80, 20));
+        if (dl_active && chance(15))
+          partner.inject_dllp(dllp_acknak($urandom_range(1, 0), 12'(rm.ackd - 1 - $urandom_range(300, 0))));
+        if (chance(5)) recovery_left = $urandom_range(60, 5);
+      end
+      if (round == 2) begin
+        faults_off();
+        link_down();
+        link_up_wait();
+      end
+      if (round == 4) begin
+        faults_off();
+        reset_block(c);
+      end
+    end
+    faults_off();
+    phy_ready_pct = 100;
+    drain(200_000);
+    min_checks = 800;
+  endtask
+
+  // DISPATCH
+  task automatic run_test(input string name, output bit handled);
+    handled = 1;
+    case (name)
+      "normal": test_normal();
+      "short_pack": test_short_pack();
+      "nak_replay": test_nak_replay();
+      "replay_timeout": test_replay_timeout();
+      "replay_rollover": test_replay_rollover();
+      "seq_wrap": test_seq_wrap();
+      "duplicates": test_duplicates();
+      "bad_lcrc": test_bad_lcrc();
+      "nullified": test_nullified();
+      "bad_dllp": test_bad_dllp();
+      "acknak_range": test_acknak_range();
+      "nak_in_replay": test_overlap(1);
+      "ack_in_replay": test_overlap(0);
+      "replay_full": fill_ring(200, 2, 50);
+      "window_2048": fill_ring(700, 3, 400);
+      "feature_both": test_feature(1, 1, 1, 1);
+      "feature_partner_off": test_feature(1, 1, 0, 1);
+      "feature_dut_off": test_feature(0, 1, 1, 1);
+      "feature_unscaled": test_feature(1, 0, 1, 1);
+      "scaled_1": test_scaled(2'b01);
+      "scaled_4": test_scaled(2'b10);
+      "scaled_16": test_scaled(2'b11);
+      "linkdown_tx": test_linkdown_tx();
+      "linkdown_rx": test_linkdown_rx();
+      "reset_mid": test_reset_mid();
+      "first_cycle": test_first_cycle();
+      "dllp_burst": test_dllp_burst();
+      "random": test_random();
+      default: handled = 0;
+    endcase
+  endtask
