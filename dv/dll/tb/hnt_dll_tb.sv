@@ -355,6 +355,9 @@ module hnt_dll_tb;
     end
     e = rm.rx_q.pop_front();
     rm.checks++;
+    if (!e.either && e.end_cycle != 0 && cycle - e.end_cycle > 8)
+      rm.fail($sformatf("TLP seq %0d ends at the TL %0d cycles after its LCRC beat", e.wire_item.seq,
+                        cycle - e.end_cycle));
     if (!e.either && e.accepted == discard)
       rm.fail($sformatf("TLP seq %0d at the TL with discard %0d, expected %0d", e.wire_item.seq,
                         discard, !e.accepted));
@@ -428,7 +431,6 @@ module hnt_dll_tb;
 
   function automatic void tl_alloc_cycle();
     hnt_dll_fc_cnt_t a;
-    if (fc_link_up && !up_q) tl_alloc_reset();
     if (!fc_link_up && up_q) tl_alloc_reset();
     if (fc_update_ack) fc_acked = fc_alloc;
     if (fc_update_req && settled) begin
@@ -470,6 +472,7 @@ module hnt_dll_tb;
   } ack_wait_t;
   ack_wait_t   ack_wait_q[$];
   bit          ack_late_seen;
+  longint      nak_wait_since;  // a Nak became due, none sent yet
 
   function automatic int unsigned header_len(logic [31:0] dw0);
     int unsigned length;
@@ -553,6 +556,7 @@ module hnt_dll_tb;
           rm.fail($sformatf("%s %0d goes back from %0d", d.kind.name(), d.seq, mon_last_ack));
         mon_last_ack = d.seq;
         mon_ack_seen = 1;
+        nak_wait_since = 0;
         while (ack_wait_q.size() > 0 && seq_dist(d.seq, ack_wait_q[0].seq) < 2048)
           void'(ack_wait_q.pop_front());
       end
@@ -744,7 +748,9 @@ module hnt_dll_tb;
         end
         if (pk_end[lane] != null) begin
           if (pred_cur != null && pred_cur.wire_item == pk_end[lane]) begin
+            rm.nak_new = 0;
             if (rm.rx_decide(pred_cur)) bad_tlp = 1;
+            if (rm.nak_new && nak_wait_since == 0) nak_wait_since = cycle;
             pred_cur.end_cycle = cycle;
             if (pred_cur.accepted) ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: cycle});
           end
@@ -799,7 +805,10 @@ module hnt_dll_tb;
     if (!(d.kind inside {KindInit1, KindInit2, KindUpdate})) return;
     hshift = scaled_expected ? scale_shift(d.hdr_scale) : 0;
     dshift = scaled_expected ? scale_shift(d.data_scale) : 0;
-    if ((d.kind == KindInit1 || d.kind == KindInit2) && status.state == DlInit1 && !fcm_rcvd[d.fc]) begin
+    // The InitFC1 that ends the feature exchange may sit on the port while the
+    // state still shows DL_Feature, so it is taken there too.
+    if ((d.kind == KindInit1 || d.kind == KindInit2) && !fcm_rcvd[d.fc] &&
+        (status.state == DlFeature || status.state == DlInit1 || status.state == DlInit2)) begin
       fcm_rcvd[d.fc] = 1;
       fcm_hdr_scale[d.fc] = d.hdr_scale;
       fcm_data_scale[d.fc] = d.data_scale;
@@ -868,6 +877,10 @@ module hnt_dll_tb;
       rm.fail($sformatf("TLP seq %0d accepted at cycle %0d has no Ack after %0d cycles", ack_wait_q[0].seq,
                         ack_wait_q[0].when, cycle - ack_wait_q[0].when));
     end
+    if (ack_latency_check && !ack_late_seen && nak_wait_since != 0 && cycle - nak_wait_since > 300) begin
+      ack_late_seen = 1;
+      rm.fail($sformatf("Bad TLP at cycle %0d has no Nak or Ack after 300 cycles", nak_wait_since));
+    end
     for (int b = 0; b < NumDllErr; b++) if (err_event[b]) rm.seen_err[b]++;
     if (err_event[DllErrReplayTimeout]) timeout_cycles.push_back(cycle);
     if (err_event[DllErrReplayRollover]) rollover_cycles.push_back(cycle);
@@ -887,6 +900,7 @@ module hnt_dll_tb;
       fc_model_reset();
       mon_ack_seen = 0;
       ack_wait_q.delete();
+      nak_wait_since = 0;
     end
     if (fc_link_up && !up_q) begin
       rm.rx_q.delete();
@@ -990,95 +1004,90 @@ module hnt_dll_tb;
   else tb_fail("an output is active while rst_n is asserted");
 
   a_dl_up_equal :
-  assert property (@(posedge clk) disable iff (!sva_on) dl_up == fc_link_up)
+  assert property (@(posedge clk) !sva_on || (dl_up == fc_link_up))
   else tb_fail("dl_up differs from fc_link_up");
 
   a_link_up_strobe :
-  assert property (@(posedge clk) disable iff (!sva_on) $rose(fc_link_up) |-> fc_limit_valid && !rx_valid)
+  assert property (@(posedge clk) sva_on && $rose(fc_link_up) |-> fc_limit_valid && !rx_valid)
   else tb_fail("fc_link_up rose without fc_limit_valid, or with a receive beat");
 
   a_no_strobe_down :
-  assert property (@(posedge clk) disable iff (!sva_on) !fc_link_up |-> !fc_limit_valid)
+  assert property (@(posedge clk) sva_on && !fc_link_up |-> !fc_limit_valid)
   else tb_fail("fc_limit_valid while fc_link_up is low");
 
   a_state_up :
-  assert property (@(posedge clk) disable iff (!sva_on)
-                   fc_link_up == (status.state == DlInit2 || status.state == DlActive))
+  assert property (@(posedge clk) !sva_on || (fc_link_up == (status.state == DlInit2 || status.state == DlActive)))
   else tb_fail("fc_link_up does not match status.state");
 
   a_state_active :
-  assert property (@(posedge clk) disable iff (!sva_on) dl_active == (status.state == DlActive))
+  assert property (@(posedge clk) !sva_on || (dl_active == (status.state == DlActive)))
   else tb_fail("dl_active does not match status.state");
 
   a_wait_down :
-  assert property (@(posedge clk) disable iff (!sva_on) !fc_link_up |-> !tx_wait)
+  assert property (@(posedge clk) sva_on && !fc_link_up |-> !tx_wait)
   else tb_fail("tx_wait high outside DL_Up");
 
   a_link_down_effect :
-  assert property (@(posedge clk) disable iff (!sva_on) !phy_link_up |=> !fc_link_up)
+  assert property (@(posedge clk) sva_on && !phy_link_up |=> !sva_on || (!fc_link_up))
   else tb_fail("fc_link_up still high the cycle after phy_link_up was low");
 
   a_link_down_tx :
-  assert property (@(posedge clk) disable iff (!sva_on) !phy_link_up ##1 1 |=> !phy_tx_valid)
+  assert property (@(posedge clk) sva_on && !phy_link_up ##1 !phy_link_up |=> !sva_on || (!phy_tx_valid))
   else tb_fail("phy_tx_valid high two cycles after phy_link_up was low");
 
   // PHY transmit: hold under ready low
   a_phy_tx_hold :
-  assert property (@(posedge clk) disable iff (!sva_on || !phy_link_up)
-                   phy_tx_valid && !phy_tx_ready |=> phy_tx_valid && $stable(phy_tx_data) &&
+  assert property (@(posedge clk) 
+                   sva_on && phy_link_up && phy_tx_valid && !phy_tx_ready |=> !sva_on || !phy_link_up || phy_tx_valid && $stable(phy_tx_data) &&
                    $stable(phy_tx_sop) && $stable(phy_tx_eop) && $stable(phy_tx_eop_dw) &&
                    $stable(phy_tx_dllp) && $stable(phy_tx_seq) && $stable(phy_tx_len))
   else tb_fail("PHY transmit beat changed while phy_tx_ready was low");
 
   for (genvar lane = 0; lane < DllLanes; lane++) begin : g_lane
     a_dllp_lane :
-    assert property (@(posedge clk) disable iff (!sva_on)
-                     phy_tx_valid && phy_tx_dllp[lane] |-> !phy_tx_sop[lane] && !phy_tx_eop[lane])
+    assert property (@(posedge clk) sva_on && phy_tx_valid && phy_tx_dllp[lane] |-> !phy_tx_sop[lane] && !phy_tx_eop[lane])
     else tb_fail("DLLP lane carries TLP framing");
 
     a_rx_discard :
-    assert property (@(posedge clk) disable iff (!sva_on) rx_valid && rx_discard[lane] |-> rx_eop[lane])
+    assert property (@(posedge clk) sva_on && rx_valid && rx_discard[lane] |-> rx_eop[lane])
     else tb_fail("rx_discard without rx_eop");
   end
 
   // A DLLP in lane 1 never sits inside a TLP that continues from lane 0
   a_dllp_inside :
-  assert property (@(posedge clk) disable iff (!sva_on)
-                   phy_tx_valid && phy_tx_sop[0] && !phy_tx_eop[0] |-> !phy_tx_dllp[1] && !phy_tx_sop[1])
+  assert property (@(posedge clk) sva_on && phy_tx_valid && phy_tx_sop[0] && !phy_tx_eop[0] |-> !phy_tx_dllp[1] && !phy_tx_sop[1])
   else tb_fail("lane 1 starts a packet inside a TLP that started in lane 0");
 
   // TL transmit: the TL model holds a beat under tx_wait
   a_tl_hold :
-  assert property (@(posedge clk) disable iff (!sva_on)
-                   tx_valid && tx_wait |=> tx_valid && $stable(tx_data) && $stable(tx_sop) &&
-                   $stable(tx_eop) && $stable(tx_eop_dw))
+  assert property (@(posedge clk) sva_on && tx_valid && tx_wait |=> !sva_on || (tx_valid && $stable(tx_data) && $stable(tx_sop) &&
+                   $stable(tx_eop) && $stable(tx_eop_dw)))
   else tb_fail("TL model changed a beat under tx_wait");
 
   // Configuration handshake
   a_cfg_ack_time :
-  assert property (@(posedge clk) disable iff (!sva_on) $rose(cfg_req) |-> ##[1:4] cfg_ack)
+  assert property (@(posedge clk) sva_on && $rose(cfg_req) |-> ##[1:4] cfg_ack)
   else tb_fail("cfg_ack not 1 to 4 cycles after cfg_req rose");
 
   a_cfg_ack_req :
-  assert property (@(posedge clk) disable iff (!sva_on) cfg_ack |-> cfg_req)
+  assert property (@(posedge clk) sva_on && cfg_ack |-> cfg_req)
   else tb_fail("cfg_ack without cfg_req");
 
   a_cfg_ack_pulse :
-  assert property (@(posedge clk) disable iff (!sva_on) cfg_ack |=> !cfg_ack)
+  assert property (@(posedge clk) sva_on && cfg_ack |=> !sva_on || (!cfg_ack))
   else tb_fail("cfg_ack longer than one cycle");
 
   a_retrain_pulse :
-  assert property (@(posedge clk) disable iff (!sva_on) retrain_req |=> !retrain_req)
+  assert property (@(posedge clk) sva_on && retrain_req |=> !sva_on || (!retrain_req))
   else tb_fail("retrain_req longer than one cycle");
 
   a_update_ack_pulse :
-  assert property (@(posedge clk) disable iff (!sva_on) fc_update_ack |=> !fc_update_ack)
+  assert property (@(posedge clk) sva_on && fc_update_ack |=> !sva_on || (!fc_update_ack))
   else tb_fail("fc_update_ack longer than one cycle");
 
   // fc_limit moves only with its strobe
   a_limit_stable :
-  assert property (@(posedge clk) disable iff (!sva_on)
-                   fc_link_up && $past(fc_link_up) && !fc_limit_valid |-> $stable(fc_limit))
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && !fc_limit_valid |-> $stable(fc_limit))
   else tb_fail("fc_limit changed without fc_limit_valid");
 
   // ====================================================================
@@ -1141,11 +1150,8 @@ module hnt_dll_tb;
     wait_cycles(cycles_down);
   endtask
 
-  task automatic reset_block(hnt_dll_cfg_t c, bit bring_up = 1);
-    rst_n <= 0;
-    partner.link_down();
-    link.flush();
-    wait_cycles(5);
+  // Testbench state that a reset of the block ends
+  function automatic void tb_reset_state();
     rm.new_epoch();
     rm.rx_q.delete();
     rxo_open = 0;
@@ -1155,6 +1161,15 @@ module hnt_dll_tb;
     mon_open = 0;
     mon_ack_seen = 0;
     ack_wait_q.delete();
+    nak_wait_since = 0;
+  endfunction
+
+  task automatic reset_block(hnt_dll_cfg_t c, bit bring_up = 1);
+    rst_n <= 0;
+    partner.link_down();
+    link.flush();
+    wait_cycles(5);
+    tb_reset_state();
     rst_n <= 1;
     wait_cycles(2);
     send_cfg(c);

@@ -289,6 +289,7 @@ package hnt_dll_tb_pkg;
     rx_expect    rx_q[$];
     logic [11:0] rx_next;
     bit          rx_nak_sched;
+    bit          nak_new;  // the last decision scheduled a Nak
     int unsigned rx_open;  // a TLP start presented in DL_Up and its end not yet
     rx_expect    rx_cur[2];
     int unsigned lost_rx;
@@ -361,7 +362,10 @@ package hnt_dll_tb_pkg;
       body = w.dws[0:w.dws.size()-2];
       if (tlp_lcrc(w.seq, body) !== w.dws[w.dws.size()-1]) begin
         e.accepted = 0;
-        if (!rx_nak_sched) rx_nak_sched = 1;
+        if (!rx_nak_sched) begin
+          rx_nak_sched = 1;
+          nak_new = 1;
+        end
         return 1;
       end
       if (w.seq == rx_next) begin
@@ -375,7 +379,10 @@ package hnt_dll_tb_pkg;
         rx_dups++;
         return 0;
       end
-      if (!rx_nak_sched) rx_nak_sched = 1;
+      if (!rx_nak_sched) begin
+        rx_nak_sched = 1;
+        nak_new = 1;
+      end
       return 1;
     endfunction
   endclass

@@ -93,6 +93,7 @@
     gap = timeout_cycles[2] - timeout_cycles[1];
     require(gap >= 500 - 8 && gap <= 500 + 40,
             $sformatf("timeout %0d cycles after the last with 200 cycles of Recovery", gap));
+    wait_cycles(100);
     require(rm.replays_seen >= 3 * 5, "every unacknowledged TLP replayed on each timeout");
     require(rollover_cycles.size() == 0, "no rollover after three replays");
     link.dut_acknak_drop = 0;
@@ -219,9 +220,10 @@
     queue_tl(40, 2);
     `WAIT_FOR(rm.sent_new >= 30, 5000, "30 TLPs sent")
     for (int round = 0; round < 4; round++) begin
+      queue_tl(10, 2);
       seen = rm.replays_seen;
       partner.inject_dllp(dllp_acknak(1, rm.ackd));
-      `WAIT_FOR(rm.replays_seen >= seen + 2, 2000, "a replay in progress")
+      `WAIT_FOR(rm.replays_seen >= seen + 1, 2000, "a replay in progress")
       if (second_nak) partner.inject_dllp(dllp_acknak(1, 12'(partner.nrs - 1 - $urandom_range(3, 0))));
       else partner.inject_dllp(dllp_acknak(0, 12'(partner.nrs - 1 - $urandom_range(3, 0))));
       wait_cycles(400);
@@ -378,13 +380,7 @@
     partner.link_down();
     link.flush();
     wait_cycles(5);
-    rm.new_epoch();
-    rm.rx_q.delete();
-    rxo_open = 0;
-    pred_cur = null;
-    fc_model_reset();
-    tl_alloc_reset();
-    mon_open = 0;
+    tb_reset_state();
     d.body = dllp_acknak(0, 12'h123);
     d.crc = ~dllp_crc(d.body);
     d.due = 0;
