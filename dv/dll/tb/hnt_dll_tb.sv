@@ -1265,7 +1265,7 @@ module hnt_dll_tb;
   initial begin
     bit handled;
     cycle = 0;
-    rst_n = 0;
+    rst_n = 1;
     cfg_req = 0;
     cfg = '0;
     phy_link_up = 0;
@@ -1288,6 +1288,8 @@ module hnt_dll_tb;
     partner.trace = trace;
     $display("test %s, first random %0d", test_name, $urandom);
     cfg_now = base_cfg();
+    // A falling edge after time 0 starts the block's reset from its random state
+    #1 rst_n = 0;
 
     run_test(test_name, handled);
     if (!handled) run_extra_test(test_name, handled);
