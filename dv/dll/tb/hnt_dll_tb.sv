@@ -130,8 +130,32 @@ module hnt_dll_tb;
   int unsigned tl_tx_idle_pct = 10;
   int unsigned tl_tx_pack2_pct = 80;
   tb_tlp       tl_gen_q[$];
+  int unsigned tl_next_id;
+  int unsigned partner_next_id;
   int unsigned tl_sent_starts;
   int unsigned tl_tx_dropped;  // starts taken outside DL_Up
+
+  // Measured figures
+  bit          rate_on;  // transmit rate of new TLPs on the PHY
+  longint      rate_first;
+  longint      rate_last;
+  longint      rate_bytes;
+  bit          rxrate_on;  // receive rate at the TL
+  longint      rxrate_first;
+  longint      rxrate_last;
+  longint      rxrate_bytes;
+  int unsigned fig_rx_latency;
+  bit          latency_limits_on;  // Nak and replay-start latencies are held to their limits
+  int          fig_nak_worst = -1;
+  int unsigned fig_nak_count;
+  bit          nak_busy;
+  longint      nak_finish;
+  bit          rep_armed;  // the next valid Nak with TLPs outstanding is timed
+  longint      rep_since;
+  bit          rep_busy;
+  longint      rep_finish;
+  int          fig_rep_worst = -1;
+  int unsigned fig_rep_count;
 
   // TL receive model
   int unsigned tl_alloc_init_hdr[3] = '{32, 16, 0};
@@ -191,6 +215,8 @@ module hnt_dll_tb;
   bit          tl_limits_valid;
   int unsigned full_cons_hdr[3];  // at full width, counted at the take
   int unsigned full_cons_data[3];
+  int          held_index = -1;  // a start that may be held inside, until it leaves
+  tb_tlp       held_tlp;
 
   function automatic bit tl_credit_ok(tb_tlp t);
     if (tl_limit_hdr[t.fc] != 0 && 8'(tl_limit_hdr[t.fc] - (tl_cons_hdr[t.fc] + 8'd1)) > 8'd128)
@@ -227,6 +253,11 @@ module hnt_dll_tb;
     if (transferred) begin
       foreach (tx_beat_starts[k]) begin
         if (fc_link_up) begin
+          // A start in lane 1 follows an end in lane 0 and may be held inside
+          if (tx_sop[1] && k == tx_beat_starts.size() - 1) begin
+            held_index = rm.taken.size();
+            held_tlp = tx_beat_starts[k];
+          end
           rm.taken.push_back(tx_beat_starts[k]);
           rm.taken_total++;
           full_cons_hdr[tx_beat_starts[k].fc] += 1;
@@ -355,6 +386,7 @@ module hnt_dll_tb;
     end
     e = rm.rx_q.pop_front();
     rm.checks++;
+    if (!e.either && e.end_cycle != 0 && cycle - e.end_cycle > fig_rx_latency) fig_rx_latency = cycle - e.end_cycle;
     if (!e.either && e.end_cycle != 0 && cycle - e.end_cycle > 8)
       rm.fail($sformatf("TLP seq %0d ends at the TL %0d cycles after its LCRC beat", e.wire_item.seq,
                         cycle - e.end_cycle));
@@ -385,6 +417,7 @@ module hnt_dll_tb;
       end
       rm.rx_delivered++;
       rm.delivered_rx_total++;
+      if (rxrate_on) rxrate_bytes += e.wire_item.tlp.payload_bytes;
       header_credits(dws[0], t.fc, t.data_credits);
       tl_rcvd_hdr[t.fc] += 1;
       tl_rcvd_data[t.fc] += t.data_credits;
@@ -401,6 +434,10 @@ module hnt_dll_tb;
     if (rx_valid && !fc_link_up && !(up_q && !fc_link_up))
       tb_fail("TL receive beat while fc_link_up is low");
     if (rx_valid && fc_link_up && !up_q) tb_fail("TL receive beat in the cycle fc_link_up rises");
+    if (rx_valid && rxrate_on) begin
+      if (rxrate_first == 0) rxrate_first = cycle;
+      rxrate_last = cycle;
+    end
     if (rx_valid) begin
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (rx_discard[lane] && !rx_eop[lane]) tb_fail($sformatf("rx_discard without rx_eop in lane %0d", lane));
@@ -459,6 +496,7 @@ module hnt_dll_tb;
   logic [31:0] mon_dws[$];
   logic [11:0] mon_seq;
   int unsigned mon_len;
+  longint      mon_start_cycle;
   logic [11:0] mon_last_ack;
   bit          mon_ack_seen;
   int unsigned dllps_from_dut;
@@ -485,6 +523,14 @@ module hnt_dll_tb;
     tb_wire w;
     logic [31:0] body[$];
     tlps_from_dut++;
+    if (nak_busy) begin
+      nak_finish = cycle - nak_wait_since;
+      nak_busy = 0;
+    end
+    if (rep_busy) begin
+      rep_finish = cycle - rep_since;
+      rep_busy = 0;
+    end
     if (mon_dws.size() != mon_len)
       tb_fail($sformatf("phy_tx_len %0d for a TLP of %0d DWs (seq %0d)", mon_len, mon_dws.size(), mon_seq));
     if (mon_dws.size() < 4) begin
@@ -507,10 +553,15 @@ module hnt_dll_tb;
       if (rm.sent_new >= rm.taken.size()) begin
         rm.fail($sformatf("TLP seq %0d on the PHY that the TL did not send", mon_seq));
       end else if (!rm.taken[rm.sent_new].same(w.tlp)) begin
-        rm.fail($sformatf("TLP seq %0d on the PHY differs from the TL's %s", mon_seq,
+        rm.fail($sformatf("TLP seq %0d (id %0d) on the PHY differs from the TL's %s", mon_seq, body[1],
                           rm.taken[rm.sent_new].show()));
       end
       if (rm.sent_new == 0) first_tx_cycle = cycle;
+      if (rate_on && rm.sent_new < rm.taken.size()) begin
+        if (rate_first == 0) rate_first = mon_start_cycle;
+        rate_last = cycle;
+        rate_bytes += rm.taken[rm.sent_new].payload_bytes;
+      end
       rm.first_sent[mon_seq] = w;
       rm.sent_new++;
       rm.checks++;
@@ -554,9 +605,18 @@ module hnt_dll_tb;
                             12'(rm.rx_next - 1)));
         if (mon_ack_seen && seq_dist(d.seq, mon_last_ack) >= 2048)
           rm.fail($sformatf("%s %0d goes back from %0d", d.kind.name(), d.seq, mon_last_ack));
+        if (d.kind == KindNak && nak_wait_since != 0) begin
+          int latency;
+          latency = int'(cycle - nak_wait_since - nak_finish);
+          if (latency > fig_nak_worst) fig_nak_worst = latency;
+          fig_nak_count++;
+          if (latency_limits_on && latency > 16)
+            rm.fail($sformatf("Nak %0d cycles after the bad TLP, beyond a TLP in progress", latency));
+        end
         mon_last_ack = d.seq;
         mon_ack_seen = 1;
         nak_wait_since = 0;
+        nak_busy = 0;
         while (ack_wait_q.size() > 0 && seq_dist(d.seq, ack_wait_q[0].seq) < 2048)
           void'(ack_wait_q.pop_front());
       end
@@ -594,6 +654,17 @@ module hnt_dll_tb;
         mon_dws.delete();
         mon_seq = phy_tx_seq[lane];
         mon_len = phy_tx_len[lane];
+        mon_start_cycle = cycle;
+        if (rep_since != 0 && phy_tx_seq[lane] != 12'(rm.sent_new)) begin
+          int latency;
+          latency = int'(cycle - rep_since - rep_finish);
+          if (latency > fig_rep_worst) fig_rep_worst = latency;
+          fig_rep_count++;
+          if (latency_limits_on && latency > 16)
+            rm.fail($sformatf("replay started %0d cycles after the Nak, beyond a TLP in progress", latency));
+          rep_since = 0;
+          rep_busy = 0;
+        end
       end
       if (mon_open) begin
         int unsigned count;
@@ -669,7 +740,7 @@ module hnt_dll_tb;
           any = 1;
           pk_fill_lane(lane, data, eop, eop_dw, bad);
         end else if (link.to_dut_tlp.size() > 0 && link.to_dut_tlp[0].due <= cycle &&
-                     (lane == 0 ? !chance(5) : chance(link.dut_pack2_pct))) begin
+                     (lane == 0 ? !chance(link.dut_lane0_skip_pct) : chance(link.dut_pack2_pct))) begin
           pk_cur = link.to_dut_tlp.pop_front();
           pk_off = 0;
           pk_start[lane] = pk_cur;
@@ -750,7 +821,11 @@ module hnt_dll_tb;
           if (pred_cur != null && pred_cur.wire_item == pk_end[lane]) begin
             rm.nak_new = 0;
             if (rm.rx_decide(pred_cur)) bad_tlp = 1;
-            if (rm.nak_new && nak_wait_since == 0) nak_wait_since = cycle;
+            if (rm.nak_new && nak_wait_since == 0) begin
+              nak_wait_since = cycle;
+              nak_busy = mon_open;
+              nak_finish = 0;
+            end
             pred_cur.end_cycle = cycle;
             if (pred_cur.accepted) ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: cycle});
           end
@@ -768,6 +843,13 @@ module hnt_dll_tb;
       d = dllp_decode(phy_dllp_data[k]);
       if ((d.kind == KindAck || d.kind == KindNak) && dl_active) begin
         if (!rm.apply_acknak(d.kind == KindNak, d.seq)) protocol = 1;
+        else if (d.kind == KindNak && rep_armed && seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)) > 0 &&
+                 rm.sent_new > 0) begin
+          rep_armed = 0;
+          rep_since = cycle;
+          rep_busy = mon_open;
+          rep_finish = 0;
+        end
       end
       fc_model_dllp(d);
     end
@@ -787,6 +869,7 @@ module hnt_dll_tb;
   int unsigned fcm_limit_hdr[3];
   int unsigned fcm_limit_data[3];
   hnt_dll_fc_cnt_t fcm_prev;
+  hnt_dll_fc_cnt_t fcm_prev_held;
   int unsigned fcm_stable;
   int unsigned fcm_mismatch;
   bit          scaled_expected;
@@ -833,25 +916,43 @@ module hnt_dll_tb;
     return (consumed + avail) % (1 << out_width);
   endfunction
 
+  function automatic hnt_dll_fc_cnt_t fc_expected(int unsigned held_fc, int unsigned held_data,
+                                                  bit held);
+    int unsigned h[3], d[3];
+    for (int t = 0; t < 3; t++) begin
+      int unsigned hwidth, dwidth, hcons, dcons;
+      hwidth = 8 + (scaled_expected ? scale_shift(fcm_hdr_scale[t]) : 0);
+      dwidth = 12 + (scaled_expected ? scale_shift(fcm_data_scale[t]) : 0);
+      hcons = full_cons_hdr[t];
+      dcons = full_cons_data[t];
+      if (held && t == held_fc) begin
+        hcons -= 1;
+        dcons -= held_data;
+      end
+      h[t] = fcm_inf_hdr[t] ? 0 : fc_field(fcm_limit_hdr[t], hcons % (1 << hwidth), hwidth, 127, 8);
+      d[t] = fcm_inf_data[t] ? 0 : fc_field(fcm_limit_data[t], dcons % (1 << dwidth), dwidth, 2047, 12);
+    end
+    return '{ph: h[0], pd: d[0], nph: h[1], npd: d[1], cplh: h[2], cpld: d[2]};
+  endfunction
+
+  // A held start counts when it is let go, which is seen only when it leaves
+  // on the PHY port, so until then both values are right.
   function automatic void fc_limit_check();
     hnt_dll_fc_cnt_t want;
-    int unsigned h[3], d[3];
+    hnt_dll_fc_cnt_t want_held;
+    bit held;
     if (!fc_link_up || !up_q) begin
       fcm_stable = 0;
       return;
     end
-    for (int t = 0; t < 3; t++) begin
-      int unsigned hwidth, dwidth;
-      hwidth = 8 + (scaled_expected ? scale_shift(fcm_hdr_scale[t]) : 0);
-      dwidth = 12 + (scaled_expected ? scale_shift(fcm_data_scale[t]) : 0);
-      h[t] = fcm_inf_hdr[t] ? 0 : fc_field(fcm_limit_hdr[t], full_cons_hdr[t] % (1 << hwidth), hwidth, 127, 8);
-      d[t] = fcm_inf_data[t] ? 0 : fc_field(fcm_limit_data[t], full_cons_data[t] % (1 << dwidth), dwidth, 2047, 12);
-    end
-    want = '{ph: h[0], pd: d[0], nph: h[1], npd: d[1], cplh: h[2], cpld: d[2]};
-    if (want == fcm_prev) fcm_stable++;
+    held = (held_index >= 0) && (rm.sent_new <= held_index) && (held_index < rm.taken.size());
+    want = fc_expected(0, 0, 0);
+    want_held = held ? fc_expected(held_tlp.fc, held_tlp.data_credits, 1) : want;
+    if (want == fcm_prev && want_held == fcm_prev_held) fcm_stable++;
     else fcm_stable = 0;
     fcm_prev = want;
-    if (fcm_stable >= 8 && fc_limit != want) begin
+    fcm_prev_held = want_held;
+    if (fcm_stable >= 8 && fc_limit != want && fc_limit != want_held) begin
       fcm_mismatch++;
       if (fcm_mismatch <= 5)
         rm.fail($sformatf("fc_limit %p, expected %p", fc_limit, want));
@@ -896,6 +997,7 @@ module hnt_dll_tb;
       // Link down: the epoch ends after this cycle's closing beat
       foreach (rm.rx_q[k]) rm.rx_q[k].either = 1;
       link_down_cycle = cycle;
+      held_index = -1;
       pred_cur = null;
       fc_model_reset();
       mon_ack_seen = 0;
@@ -1154,6 +1256,7 @@ module hnt_dll_tb;
   function automatic void tb_reset_state();
     rm.new_epoch();
     rm.rx_q.delete();
+    held_index = -1;
     rxo_open = 0;
     pred_cur = null;
     fc_model_reset();
@@ -1178,13 +1281,12 @@ module hnt_dll_tb;
 
   function automatic void queue_tl(int unsigned count, int unsigned shape);
     for (int unsigned k = 0; k < count; k++)
-      tl_gen_q.push_back(make_tlp(rm.taken_total + tl_gen_q.size() + k + 1, mps_dw(cfg_now.mps), shape));
+      tl_gen_q.push_back(make_tlp(++tl_next_id, mps_dw(cfg_now.mps), shape));
   endfunction
 
   function automatic void queue_partner(int unsigned count, int unsigned shape);
     for (int unsigned k = 0; k < count; k++)
-      partner.tl_tx_q.push_back(make_tlp(32'h8000_0000 + partner.tlps_sent + partner.tl_tx_q.size(),
-                                         mps_dw(cfg_now.mps), shape));
+      partner.tl_tx_q.push_back(make_tlp(32'h8000_0000 + (++partner_next_id), mps_dw(cfg_now.mps), shape));
   endfunction
 
   function automatic bit all_done();
@@ -1302,6 +1404,8 @@ module hnt_dll_tb;
     $display("SUMMARY replays seen %0d, partner replays %0d, partner duplicates %0d, Naks from the block %0d, DLLP cycles with eight %0d",
              rm.replays_seen, partner.replays, partner.duplicates, partner.naks_sent, pk_full_slots);
     $display("SUMMARY events seen %p expected %p, retrain requests %0d", rm.seen_err, rm.exp_err, retrain_count);
+    $display("SUMMARY worst receive latency %0d, worst Nak latency %0d of %0d, worst replay start %0d of %0d",
+             fig_rx_latency, fig_nak_worst, fig_nak_count, fig_rep_worst, fig_rep_count);
     foreach (link.faults[f]) $display("SUMMARY link: %s %0d", f, link.faults[f]);
     $display("SUMMARY %0d checks (minimum %0d), %0d model errors, %0d partner errors, %0d testbench errors",
              rm.checks, min_checks, rm.errors, partner.errors, tb_errors);

@@ -58,6 +58,7 @@ package hnt_dll_tb_pkg;
     logic [31:0] dws[$];  // as at the TL, no LCRC
     int unsigned fc;
     int unsigned data_credits;
+    int unsigned payload_bytes;  // counted for the rate figures
 
     function int unsigned len();
       return dws.size();
@@ -140,6 +141,39 @@ package hnt_dll_tb_pkg;
     if (fmt[1]) for (int k = 0; k < payload; k++) t.dws.push_back($urandom);
     if (digest) t.dws.push_back($urandom);
     header_credits(t.dws[0], t.fc, t.data_credits);
+    return t;
+  endfunction
+
+  // 64-bit memory write of the bytes from byte offset start_byte, length in bytes
+  function automatic tb_tlp make_write(int unsigned id, int unsigned start_byte, int unsigned bytes);
+    tb_tlp t;
+    int unsigned first_dw, last_dw, length;
+    t = new();
+    t.id = id;
+    first_dw = start_byte / 4;
+    last_dw = (start_byte + bytes - 1) / 4;
+    length = last_dw - first_dw + 1;
+    t.dws.push_back({length[7:0], 8'h00 | 8'(length[9:8]), 8'h00, 3'b011, 5'b00000});
+    t.dws.push_back(id);
+    t.dws.push_back($urandom);
+    t.dws.push_back({start_byte[31:2], 2'b00});
+    for (int k = 0; k < length; k++) t.dws.push_back($urandom);
+    header_credits(t.dws[0], t.fc, t.data_credits);
+    t.payload_bytes = bytes;
+    return t;
+  endfunction
+
+  // Completion with 64 bytes of data
+  function automatic tb_tlp make_cpl64(int unsigned id);
+    tb_tlp t;
+    t = new();
+    t.id = id;
+    t.dws.push_back({8'd16, 8'h00, 8'h00, 3'b010, 5'b01010});
+    t.dws.push_back(id);
+    t.dws.push_back($urandom);
+    for (int k = 0; k < 16; k++) t.dws.push_back($urandom);
+    header_credits(t.dws[0], t.fc, t.data_credits);
+    t.payload_bytes = 64;
     return t;
   endfunction
 
@@ -401,6 +435,7 @@ package hnt_dll_tb_pkg;
     bit          dut_ack_coalesce;  // a queued Ack is replaced by a later one
     int unsigned dut_idle_pct;  // idle beats on the PHY receive port, also inside TLPs
     int unsigned dut_pack2_pct = 100;  // a second start in lane 1
+    int unsigned dut_lane0_skip_pct = 5;  // a start left for lane 1
     int unsigned dut_dllp_max_slots = 8;
     int unsigned dut_dllp_burst_pct = 50;  // hold DLLPs back to send them in full cycles
 

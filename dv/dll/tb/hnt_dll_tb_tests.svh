@@ -154,14 +154,101 @@
     min_checks = 200;
   endtask
 
-  // BAD LCRC toward the block
+  // BAD LCRC toward the block, with the Nak latency
   task automatic test_bad_lcrc();
     start(base_cfg());
     expect_no_timeout = 0;
+    latency_limits_on = 1;
     link.dut_tlp_corrupt_pct = 6;
     traffic(200, 800, 0);
     require(rm.exp_err[DllErrBadTlp] > 0, "Bad TLPs injected");
+    require(fig_nak_count > 0, "Nak latency measured");
+    $display("FIGURE dll_nak_latency %0d cycles", fig_nak_worst);
     min_checks = 1000;
+  endtask
+
+  // REPLAY START after a Nak on the DLLP port
+  task automatic test_replay_latency();
+    start(base_cfg());
+    latency_limits_on = 1;
+    partner.acknak_limit = 150;
+    queue_partner(200, 0);
+    for (int k = 0; k < 16; k++) begin
+      queue_tl(100, 0);
+      wait_cycles($urandom_range(250, 150));
+      if (!dl_active) continue;
+      rep_armed = 1;
+      partner.inject_dllp(dllp_acknak(1, rm.ackd));
+    end
+    drain();
+    require(fig_rep_count >= 8, $sformatf("replay starts measured: %0d", fig_rep_count));
+    $display("FIGURE dll_replay_start %0d cycles", fig_rep_worst);
+    min_checks = 1500;
+  endtask
+
+  // TRANSMIT RATE of 4 KB writes at MPS 256, Acks 300 cycles after each TLP
+  task automatic test_tx_rate();
+    real worst;
+    int unsigned worst_byte;
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.mps = 3'd1;
+    c.replay_limit = 16'd4000;
+    tl_tx_idle_pct = 0;
+    tl_tx_pack2_pct = 100;
+    partner.acknak_limit = 1;
+    partner.init_hdr = '{127, 16, 0};
+    partner.init_data = '{2047, 16, 0};
+    partner.drain_min = 1;
+    partner.drain_max = 4;
+    start(c);
+    link.latency_min = 150;
+    link.latency_max = 150;
+    worst = 1.0e9;
+    for (int unsigned start_byte = 0; start_byte < 64; start_byte++) begin
+      real rate;
+      for (int unsigned write = 0; write < 4; write++)
+        for (int unsigned boundary = 0; boundary < 17; boundary++) begin
+          int unsigned low, high;
+          low = (boundary * 256 > start_byte) ? boundary * 256 : start_byte;
+          high = (boundary * 256 + 256 < start_byte + 4096) ? boundary * 256 + 256 : start_byte + 4096;
+          if (high > low) tl_gen_q.push_back(make_write(++tl_next_id, low, high - low));
+        end
+      rate_first = 0;
+      rate_bytes = 0;
+      rate_on = 1;
+      drain();
+      rate_on = 0;
+      rate = real'(rate_bytes) / real'(rate_last - rate_first + 1);
+      if (rate_bytes != 4 * 4096) tb_fail($sformatf("run from byte %0d counted %0d bytes", start_byte, rate_bytes));
+      if (rate < worst) begin
+        worst = rate;
+        worst_byte = start_byte;
+      end
+    end
+    $display("FIGURE dll_tx_rate %0.2f bytes/cycle (start byte %0d)", worst, worst_byte);
+    if (worst < 40.0) rm.fail($sformatf("transmit rate %0.2f bytes a cycle, at least 40 required", worst));
+    min_checks = 64 * 4 * 16;
+  endtask
+
+  // RECEIVE RATE of 64-byte completions at two starts per beat
+  task automatic test_rx_rate();
+    real rate;
+    link.dut_idle_pct = 0;
+    link.dut_pack2_pct = 100;
+    link.dut_lane0_skip_pct = 0;
+    start(base_cfg());
+    partner.max_link_queue = 16;
+    for (int k = 0; k < 3000; k++) partner.tl_tx_q.push_back(make_cpl64(32'h4000_0000 + (++partner_next_id)));
+    rxrate_on = 1;
+    drain();
+    rxrate_on = 0;
+    rate = real'(rxrate_bytes) / real'(rxrate_last - rxrate_first + 1);
+    $display("FIGURE dll_rx_rate %0.2f bytes/cycle", rate);
+    $display("FIGURE dll_rx_latency %0d cycles", fig_rx_latency);
+    if (rxrate_bytes != 3000 * 64) tb_fail($sformatf("receive rate counted %0d bytes", rxrate_bytes));
+    if (rate < 40.0) rm.fail($sformatf("receive rate %0.2f bytes a cycle, at least 40 required", rate));
+    min_checks = 3000;
   endtask
 
   // NULLIFIED TLPs both ways
@@ -524,6 +611,9 @@
       "first_cycle": test_first_cycle();
       "dllp_burst": test_dllp_burst();
       "random": test_random();
+      "replay_latency": test_replay_latency();
+      "tx_rate": test_tx_rate();
+      "rx_rate": test_rx_rate();
       default: handled = 0;
     endcase
   endtask
