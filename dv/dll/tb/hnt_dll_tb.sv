@@ -497,6 +497,7 @@ module hnt_dll_tb;
   logic [11:0] mon_seq;
   int unsigned mon_len;
   longint      mon_start_cycle;
+  bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
   logic [11:0] mon_last_ack;
   bit          mon_ack_seen;
   int unsigned dllps_from_dut;
@@ -600,6 +601,7 @@ module hnt_dll_tb;
     if (trace) $display("%0d block sends %s", cycle, dllp_show(body));
     case (d.kind)
       KindAck, KindNak: begin
+        beat_acknak = 1;
         if (seq_dist(12'(rm.rx_next - 1), d.seq) >= 2048)
           rm.fail($sformatf("%s %0d is beyond NEXT_RCV_SEQ - 1 = %0d", d.kind.name(), d.seq,
                             12'(rm.rx_next - 1)));
@@ -623,6 +625,7 @@ module hnt_dll_tb;
       KindInit1, KindInit2, KindUpdate: begin
         if (!alloc_seen[2*d.fc].exists(d.hdr_fc) || !alloc_seen[2*d.fc+1].exists(d.data_fc))
           tb_fail($sformatf("%s carries values fc_alloc never held", dllp_show(body)));
+        update_seen(d);
       end
       KindFeature: begin
         if (d.features != {22'b0, cfg_link.scaled_fc_en})
@@ -640,6 +643,7 @@ module hnt_dll_tb;
       return;
     end
     if (mon_open && !phy_tx_valid) tb_fail("phy_tx_valid low inside a TLP");
+    beat_acknak = 0;
     if (!(phy_tx_valid && phy_tx_ready)) return;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       if (phy_tx_dllp[lane]) begin
@@ -677,6 +681,111 @@ module hnt_dll_tb;
       end else if (phy_tx_eop[lane]) begin
         tb_fail($sformatf("phy_tx_eop in lane %0d with no TLP open", lane));
       end
+    end
+  endfunction
+
+  // ====================================================================
+  // UPDATEFC FROM THE BLOCK
+
+  typedef struct {
+    bit          on;
+    bit          required;
+    bit          busy;  // a TLP was in progress at the acknowledge
+    longint      ack;
+    int unsigned count;  // cycles with phy_tx_ready high that count against the bound
+  } pending_update_t;
+
+  int unsigned  adv_hdr[3];  // last advertised by the block, this epoch
+  int unsigned  adv_data[3];
+  bit           adv_valid[3];
+  int unsigned  rcvd_hdr[3];  // CREDITS_RECEIVED of the block, from the predictor
+  int unsigned  rcvd_data[3];
+  int unsigned  rcvd_hist_hdr[16][3];
+  int unsigned  rcvd_hist_data[16][3];
+  pending_update_t pending_update[3];
+  longint       last_update[3];
+  int           fig_update_required = -1;
+  int unsigned  update_required_count;
+  int unsigned  update_late_count;
+
+  function automatic void update_reset();
+    for (int t = 0; t < 3; t++) begin
+      adv_valid[t] = 0;
+      rcvd_hdr[t] = 0;
+      rcvd_data[t] = 0;
+      pending_update[t].on = 0;
+      last_update[t] = 0;
+      for (int k = 0; k < 16; k++) begin
+        rcvd_hist_hdr[k][t] = 0;
+        rcvd_hist_data[k][t] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void update_seen(dllp_t d);
+    int unsigned t;
+    t = d.fc;
+    if (d.kind == KindUpdate) begin
+      if (pending_update[t].on && pending_update[t].required) begin
+        if (int'(pending_update[t].count) > fig_update_required) fig_update_required = pending_update[t].count;
+        update_required_count++;
+      end
+      pending_update[t].on = 0;
+      last_update[t] = cycle;
+    end
+    adv_hdr[t] = d.hdr_fc;
+    adv_data[t] = d.data_fc;
+    adv_valid[t] = 1;
+  endfunction
+
+  function automatic void update_cycle();
+    int unsigned h[3], d[3];
+    int unsigned slot;
+    int unsigned mps_credits;
+    if (!dl_active) begin
+      foreach (pending_update[t]) pending_update[t].on = 0;
+      foreach (last_update[t]) last_update[t] = cycle;
+      return;
+    end
+    slot = cycle % 16;
+    mps_credits = mps_dw(cfg_now.mps) / 4;
+    h = '{fc_alloc.ph, fc_alloc.nph, fc_alloc.cplh};
+    d = '{fc_alloc.pd, fc_alloc.npd, fc_alloc.cpld};
+    for (int t = 0; t < 3; t++) begin
+      // Pending UpdateFC against its bound
+      if (pending_update[t].on) begin
+        if (pending_update[t].busy && !mon_open) pending_update[t].busy = 0;
+        else if (!pending_update[t].busy && phy_tx_ready && !beat_acknak) pending_update[t].count++;
+        if ((pending_update[t].required && pending_update[t].count > 8) || pending_update[t].count > 64) begin
+          update_late_count++;
+          rm.fail($sformatf("%s UpdateFC type %0d not sent %0d ready cycles after fc_update_ack at %0d",
+                            pending_update[t].required ? "required" : "other", t, pending_update[t].count,
+                            pending_update[t].ack));
+          pending_update[t].on = 0;
+        end
+      end
+      if (fc_update_ack && adv_valid[t] && (h[t] != adv_hdr[t] || d[t] != adv_data[t]) && !pending_update[t].on) begin
+        int unsigned old_hdr, old_data;
+        // Received credits of 10 cycles ago: if the rule held then, it holds now
+        old_hdr = rcvd_hist_hdr[(cycle + 6) % 16][t];
+        old_data = rcvd_hist_data[(cycle + 6) % 16][t];
+        pending_update[t].on = 1;
+        pending_update[t].ack = cycle;
+        pending_update[t].busy = mon_open;
+        pending_update[t].count = 0;
+        pending_update[t].required =
+            (adv_hdr[t] != 0 && 8'(adv_hdr[t] - old_hdr) == 0) ||
+            (adv_data[t] != 0 && 12'(adv_data[t] - old_data) < mps_credits);
+      end
+      // Periodic UpdateFC of a type with a finite field
+      if (adv_valid[t] && (adv_hdr[t] != 0 || adv_data[t] != 0) &&
+          cycle - last_update[t] > cfg_now.fc_update_limit + 200) begin
+        rm.fail($sformatf("no UpdateFC of type %0d for %0d cycles, fc_update_limit %0d", t,
+                          cycle - last_update[t], cfg_now.fc_update_limit));
+        last_update[t] = cycle;
+      end
+      rcvd_hist_hdr[slot][t] = rcvd_hdr[t];
+      rcvd_hist_data[slot][t] = rcvd_data[t];
     end
   endfunction
 
@@ -827,7 +936,13 @@ module hnt_dll_tb;
               nak_finish = 0;
             end
             pred_cur.end_cycle = cycle;
-            if (pred_cur.accepted) ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: cycle});
+            if (pred_cur.accepted) begin
+              int unsigned fc, data;
+              ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: cycle});
+              header_credits(pred_cur.wire_item.tlp.dws[0], fc, data);
+              rcvd_hdr[fc] = (rcvd_hdr[fc] + 1) % 256;
+              rcvd_data[fc] = (rcvd_data[fc] + data) % 4096;
+            end
           end
           pred_cur = null;
         end
@@ -998,6 +1113,7 @@ module hnt_dll_tb;
       foreach (rm.rx_q[k]) rm.rx_q[k].either = 1;
       link_down_cycle = cycle;
       held_index = -1;
+      update_reset();
       pred_cur = null;
       fc_model_reset();
       mon_ack_seen = 0;
@@ -1054,6 +1170,7 @@ module hnt_dll_tb;
       tl_rx_cycle();
       tl_alloc_cycle();
       phy_tx_cycle();
+      update_cycle();
       phy_rx_predict();
       fc_limit_check();
       events_cycle();
@@ -1257,6 +1374,7 @@ module hnt_dll_tb;
     rm.new_epoch();
     rm.rx_q.delete();
     held_index = -1;
+    update_reset();
     rxo_open = 0;
     pred_cur = null;
     fc_model_reset();
@@ -1404,8 +1522,9 @@ module hnt_dll_tb;
     $display("SUMMARY replays seen %0d, partner replays %0d, partner duplicates %0d, Naks from the block %0d, DLLP cycles with eight %0d",
              rm.replays_seen, partner.replays, partner.duplicates, partner.naks_sent, pk_full_slots);
     $display("SUMMARY events seen %p expected %p, retrain requests %0d", rm.seen_err, rm.exp_err, retrain_count);
-    $display("SUMMARY worst receive latency %0d, worst Nak latency %0d of %0d, worst replay start %0d of %0d",
-             fig_rx_latency, fig_nak_worst, fig_nak_count, fig_rep_worst, fig_rep_count);
+    $display("SUMMARY worst receive latency %0d, worst Nak latency %0d of %0d, worst replay start %0d of %0d, worst required UpdateFC %0d of %0d",
+             fig_rx_latency, fig_nak_worst, fig_nak_count, fig_rep_worst, fig_rep_count, fig_update_required,
+             update_required_count);
     foreach (link.faults[f]) $display("SUMMARY link: %s %0d", f, link.faults[f]);
     $display("SUMMARY %0d checks (minimum %0d), %0d model errors, %0d partner errors, %0d testbench errors",
              rm.checks, min_checks, rm.errors, partner.errors, tb_errors);

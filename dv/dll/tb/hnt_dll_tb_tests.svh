@@ -500,6 +500,22 @@
     min_checks = 150;
   endtask
 
+  // REQUIRED UPDATEFC: posted data credits run below MPS while the block sends
+  task automatic test_updatefc_required();
+    tl_alloc_init_hdr = '{8, 16, 0};
+    tl_alloc_init_data = '{32, 16, 0};
+    tl_free_min = 20;
+    tl_free_max = 80;
+    start(base_cfg());
+    queue_tl(600, 0);
+    for (int k = 0; k < 300; k++)
+      partner.tl_tx_q.push_back(make_write(32'h8000_0000 + (++partner_next_id), 0, 4 * $urandom_range(64, 1)));
+    drain();
+    require(update_required_count > 10, $sformatf("required UpdateFCs timed: %0d", update_required_count));
+    $display("FIGURE dll_required_updatefc %0d cycles", fig_update_required);
+    min_checks = 900;
+  endtask
+
   // EIGHT DLLPS A CYCLE
   task automatic test_dllp_burst();
     start(base_cfg());
@@ -610,6 +626,7 @@
       "reset_mid": test_reset_mid();
       "first_cycle": test_first_cycle();
       "dllp_burst": test_dllp_burst();
+      "updatefc_required": test_updatefc_required();
       "random": test_random();
       "replay_latency": test_replay_latency();
       "tx_rate": test_tx_rate();
