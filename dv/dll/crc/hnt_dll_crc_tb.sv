@@ -53,6 +53,7 @@ module hnt_dll_crc_tb;
     crc16_vector vectors[$];
     logic [15:0] serial;
     logic [15:0] package_crc;
+    byte unsigned body[4];
     int count;
     count = load_crc16(path, vectors);
     if (count < min_vectors) begin
@@ -61,7 +62,8 @@ module hnt_dll_crc_tb;
       return;
     end
     foreach (vectors[i]) begin
-      serial = hnt_dll_crc_ref_pkg::crc16_bitserial(vectors[i].body);
+      for (int b = 0; b < 4; b++) body[b] = vectors[i].body[8*b+:8];
+      serial = hnt_dll_crc_ref_pkg::crc16_bitserial(body);
       package_crc = hnt_dll_pkg::dllp_crc16(vectors[i].body);
       checks += 2;
       if (serial !== vectors[i].crc) begin
