@@ -92,6 +92,7 @@ module hnt_dll_lcrc_tb;
 
   lcrc_vector vectors[$];
   bit gaps;
+  bit slot_junk;  // LCRC slot not zero on input to the inserting instance
 
   function automatic logic [DllLaneW-1:0] random_lane_data();
     logic [DllLaneW-1:0] data;
@@ -99,7 +100,7 @@ module hnt_dll_lcrc_tb;
     return data;
   endfunction
 
-  // Inserting mode: lanes in stream order, the LCRC slot holding junk.
+  // Inserting mode: lanes in stream order, the LCRC slot zero unless SLOT_JUNK.
   task automatic build_insert_stream(input int order[$]);
     int tlp;
     tlp = 0;
@@ -118,7 +119,7 @@ module hnt_dll_lcrc_tb;
           int index;
           index = DllLaneDw * k + j;
           if (index < length) item.lane.data[32*j+:32] = vector.dw[index];
-          else if (index == length) item.lane.data[32*j+:32] = $urandom();
+          else if (index == length && slot_junk) item.lane.data[32*j+:32] = $urandom();
         end
         item.lane.sop = (k == 0);
         item.lane.eop = (k == lanes - 1);
@@ -415,6 +416,7 @@ module hnt_dll_lcrc_tb;
     chk_in_valid = '0;
     chk_in_lane = '0;
     gaps = $test$plusargs("GAPS");
+    slot_junk = $test$plusargs("SLOT_JUNK");
     if (!$value$plusargs("LCRC_VECTORS=%s", path)) path = "dv/tests/cases/dll_lcrc_vectors.txt";
     count = load_lcrc(path, vectors);
     if (count < 300) $fatal(1, "%s: %0d LCRC vectors, expected at least 300", path, count);
