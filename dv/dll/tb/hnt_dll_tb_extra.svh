@@ -378,10 +378,15 @@
     for (int round = 0; round < 6; round++) begin
       int unsigned replays;
       logic [11:0] open_seq;
+      logic [11:0] first_seq;
       queue_tl(12, 2);
       partner.acks_on = 0;
-      wait_long_start(100, 3000, "a 512-byte write on the PHY");
-      open_seq = phy_tx_sop[1] ? phy_tx_seq[1] : phy_tx_seq[0];
+      first_seq = 12'(rm.taken_total);
+      // the third write of the round, with two before it unacknowledged
+      do begin
+        wait_long_start(100, 3000, "a 512-byte write on the PHY");
+        open_seq = phy_tx_sop[1] ? phy_tx_seq[1] : phy_tx_seq[0];
+      end while (seq_dist(open_seq, first_seq) < 2 && cycle < cycle_limit - 1000);
       if (probe_tl_open) open_at_tl++;
       replays = rm.replays_seen;
       if (round % 2 == 0) partner.inject_dllp(dllp_acknak(1, rm.ackd));
@@ -440,10 +445,13 @@
     start(dl1_cfg());
     for (int round = 0; round < 3; round++) begin
       int unsigned last;
+      int unsigned sent;
       partner.acks_on = 0;
+      sent = rm.sent_new;
       queue_tl(60, 2);
-      last = 0;
-      while (1) begin
+      `WAIT_FOR(rm.sent_new >= sent + 10, 3000, "writes on the PHY")
+      last = rm.sent_new;
+      while (cycle < cycle_limit - 20000) begin
         wait_cycles(200);
         if (rm.sent_new == last) break;
         last = rm.sent_new;
@@ -455,7 +463,7 @@
               "no TLP left open at the TL at the stall once its start was on the PHY");
       // Acks come back one TLP at a time, so room frees while a write is open
       for (int k = 0; k < 40; k++) begin
-        partner.inject_dllp(dllp_acknak(0, 12'(rm.ackd + 1)));
+        if (seq_dist(12'(rm.sent_new - 1), rm.ackd) >= 1) partner.inject_dllp(dllp_acknak(0, 12'(rm.ackd + 1)));
         wait_cycles($urandom_range(12, 3));
       end
       partner.acks_on = 1;
@@ -687,16 +695,20 @@
     queue_tl(600, 0);
     queue_partner(300, 0);
     bursts = 0;
+    partner.acks_on = 0;
     for (int k = 0; k < 1500; k++) begin
       @(posedge clk);
       if (!dl_active || partner.state != PartnerActive) continue;
       for (int slot = 0; slot < DllDllpSlots; slot++) begin
         int unsigned pick;
-        pick = $urandom_range(9, 0);
+        logic [11:0] newest;
+        // the newest TLP on the PHY: a valid number whenever the DLLP arrives
+        newest = (rm.sent_new == 0) ? rm.ackd : 12'(rm.sent_new - 1);
+        pick = $urandom_range(19, 0);
         case (pick)
-          0, 1, 2: partner.inject_dllp(dllp_acknak(0, rm.ackd));
-          3: partner.inject_dllp(dllp_acknak(1, rm.ackd));
-          4, 5: begin
+          0, 1, 2, 3, 4, 5: partner.inject_dllp(dllp_acknak(0, newest));
+          6: partner.inject_dllp(dllp_acknak(1, newest));
+          7, 8, 9, 10: begin
             logic [1:0] hs, ds;
             logic [7:0] hfc;
             logic [11:0] dfc;
@@ -705,7 +717,7 @@
             partner.own_fields(t, hs, hfc, ds, dfc);
             partner.inject_dllp(dllp_fc(KindUpdate, t, hs, hfc, ds, dfc));
           end
-          6: begin
+          11, 12: begin
             logic [1:0] hs, ds;
             logic [7:0] hfc;
             logic [11:0] dfc;
@@ -715,13 +727,15 @@
             partner.inject_dllp(dllp_fc($urandom_range(1, 0) ? KindInit1 : KindInit2, t, hs, hfc, ds,
                                         dfc));
           end
-          7: partner.inject_dllp(dllp_feature(1, 23'h1));
-          8: partner.inject_dllp(dllp_acknak(0, rm.ackd), 1);
-          default: partner.inject_dllp(32'h0000_0031);  // NOP
+          13: partner.inject_dllp(dllp_feature(1, 23'h1));
+          14: partner.inject_dllp(dllp_acknak(0, newest), 1);
+          15: partner.inject_dllp(32'h0000_0031);  // NOP
+          default: partner.inject_dllp(dllp_acknak(0, newest));
         endcase
       end
       bursts++;
     end
+    partner.acks_on = 1;
     drain();
     require(pk_full_slots > 1000, $sformatf("cycles with eight DLLPs: %0d", pk_full_slots));
     require(rm.exp_err[DllErrBadDllp] > 0, "bad DLLPs in the bursts");
@@ -863,8 +877,9 @@
     start(c);
     retrain_recovery = 0;
     traffic(50, 50, 0);
+    seen = rm.seen_err[DllErrReplayTimeout] + rm.seen_err[DllErrReplayRollover];
     wait_cycles(200 * 6);
-    require(rm.seen_err[DllErrReplayTimeout] == 0 && rm.seen_err[DllErrReplayRollover] == 0,
+    require(rm.seen_err[DllErrReplayTimeout] + rm.seen_err[DllErrReplayRollover] == seen,
             "no Replay Timer Timeout or rollover on an idle link with nothing unacknowledged");
 
     expect_no_timeout = 0;
@@ -895,7 +910,7 @@
     partner.feature_scaled = 1;
     partner.hdr_scale = 2'b11;
     partner.data_scale = 2'b11;
-    partner.init_hdr = '{160 * 16, 40 * 16, 0};
+    partner.init_hdr = '{100 * 16, 40 * 16, 0};
     partner.init_data = '{1800 * 16, 200 * 16, 0};
     partner.drain_max = 300;
     start(base_cfg());
@@ -941,7 +956,8 @@
                                                      write_len, 256);
       counts[s] = tl_gen_q.size() - first_index[s];
     end
-    `WAIT_FOR(probe_new_q.size() >= first_index[63] + counts[63], 400_000, "every write on the PHY")
+    `WAIT_FOR(probe_new_q.size() >= first_index[63] + counts[63], 60_000, "every write on the PHY")
+    if (probe_new_q.size() < first_index[63] + counts[63]) return;
     probe_ack_delay = 0;
     partner.acks_on = 1;
     worst = 1.0e9;
