@@ -855,7 +855,7 @@
     end
     drain(60000);
     dl5_on = 0;
-    $display("FIGURE dll_required_updatefc_latency %0d cycles (required at most 8 after the end of a TLP in progress)",
+    $display("FIGURE dll_target_required_updatefc_latency %0d cycles (required at most 8 after the end of a TLP in progress)",
              dl5_worst);
     require(dl5_required >= 5, $sformatf("%0d required UpdateFCs seen", dl5_required));
     require(dl5_worst <= 8, $sformatf("required UpdateFC %0d cycles after its acknowledge", dl5_worst));
@@ -981,14 +981,14 @@
     end
     span = probe_new_q[probe_new_q.size()-1].stop - probe_new_q[0].start + 1;
     if (write_len >= 4096) begin
-      figure("dll_tx_4k_mps256_worst_start", worst, "bytes/cycle", ">= 40");
-      $display("FIGURE dll_tx_4k_mps256_worst_start_byte %0d", worst_start);
-      figure("dll_tx_4k_mps256_all_starts", total_bytes / span, "bytes/cycle", ">= 40");
+      figure("dll_target_tx_4k_mps256_worst_start", worst, "bytes/cycle", ">= 40");
+      $display("FIGURE dll_target_tx_4k_mps256_worst_start_byte %0d", worst_start);
+      figure("dll_target_tx_4k_mps256_all_starts", total_bytes / span, "bytes/cycle", ">= 40");
       require(worst >= 40.0, $sformatf("transmit rate %0.2f bytes a cycle at start byte %0d", worst,
                                        worst_start));
     end else begin
-      figure($sformatf("dll_tx_%0db_mps256_worst_start", write_len), worst, "bytes/cycle", "none, reported");
-      figure($sformatf("dll_tx_%0db_mps256_all_starts", write_len), total_bytes / span, "bytes/cycle",
+      figure($sformatf("dll_target_tx_%0db_mps256_worst_start", write_len), worst, "bytes/cycle", "none, reported");
+      figure($sformatf("dll_target_tx_%0db_mps256_all_starts", write_len), total_bytes / span, "bytes/cycle",
              "none, reported");
     end
     drain(100_000);
@@ -1003,6 +1003,7 @@
     int unsigned count;
     link.dut_idle_pct = 0;
     link.dut_pack2_pct = 100;
+    link.dut_lane0_skip_pct = 0;
     link.latency_min = 4;
     link.latency_max = 4;
     partner.max_link_queue = 32;
@@ -1023,7 +1024,7 @@
       end
       if (cycle > cycle_limit - 1000) break;
     end
-    figure("dll_rx_64b_cpl", bytes / (last_beat - first_beat + 1), "bytes/cycle", ">= 40");
+    figure("dll_target_rx_64b_cpl", bytes / (last_beat - first_beat + 1), "bytes/cycle", ">= 40");
     require(bytes == 64.0 * count, $sformatf("%0d of %0d completions delivered", int'(bytes / 64), count));
     require(bytes / (last_beat - first_beat + 1) >= 40.0, "receive rate of 64-byte completions");
     drain();
@@ -1077,7 +1078,7 @@
       drain(20000);
       probe_new_q.delete();
     end
-    figure("dll_replay_start", worst, "cycles", "<= 16");
+    figure("dll_target_replay_start", worst, "cycles", "<= 16");
     require(trials >= 20, $sformatf("%0d replays measured", trials));
     require(worst <= 16, $sformatf("first replayed lane %0d cycles after the Nak", worst));
     min_checks = 400;
@@ -1117,7 +1118,7 @@
       end
     join_any
     disable fork;
-    figure("dll_rx_end_latency", worst, "cycles", "<= 8");
+    figure("dll_target_rx_end_latency", worst, "cycles", "<= 8");
     require(count >= 1500, $sformatf("%0d TLP ends paired", count));
     require(worst <= 8, $sformatf("TL end beat %0d cycles after the PHY end beat", worst));
     min_checks = 1800;
@@ -1137,7 +1138,7 @@
     traffic(1500, 800, 0, 200_000);
     link.dut_tlp_corrupt_pct = 0;
     wait_cycles(100);
-    figure("dll_nak_latency", probe_nak_worst, "cycles", "<= 16");
+    figure("dll_target_nak_latency", probe_nak_worst, "cycles", "<= 16");
     require(probe_nak_count >= 15, $sformatf("%0d Naks measured", probe_nak_count));
     require(probe_nak_due_q.size() == 0, $sformatf("%0d Naks due and not sent", probe_nak_due_q.size()));
     require(probe_nak_worst <= 16, $sformatf("Nak %0d cycles after the bad TLP's end", probe_nak_worst));
