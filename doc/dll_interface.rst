@@ -609,7 +609,10 @@ within 4 cycles of the UpdateFC or the TLP start that changed it.
 
 An InitFC or UpdateFC value for which ``(limit - consumed) mod 2^W`` exceeds
 ``2^(W-1) - 1``, or an UpdateFC whose scale differs from the type's InitFC
-scale, is a Flow Control Protocol Error and is ignored.
+scale, is a Flow Control Protocol Error, and the whole DLLP is ignored (both
+of its fields). In FC_INIT1 every InitFC of a type not yet recorded before
+the cycle is checked, also one that follows a good InitFC of the same type
+in the same cycle.
 
 Own credits and UpdateFC
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,8 +631,10 @@ type's header credits available to the partner (last advertised less
 received) were zero, or its data credits available were fewer than ``mps``
 bytes (``mps / 16`` credits), as in the PCIe specification, section 2.6.1.2
 (FC Information Tracked by Receiver). A required UpdateFC is on the PHY port
-within 8 cycles of its ``fc_update_ack``, after the rest of a TLP in progress
-and any Ack or Nak due, with ``phy_tx_ready`` high. Each type with a finite
+within 8 cycles of its ``fc_update_ack``, with ``phy_tx_ready`` high, not
+counting the cycles of any Ack or Nak due and of the rest of a TLP that is in
+progress on the PHY port or starts there up to two cycles after the
+acknowledge. Each type with a finite
 header or data field is also sent again every ``fc_update_limit`` cycles in
 DL_Active.
 
@@ -685,7 +690,9 @@ Resets
 
 Rules:
 
-* While ``rst_n`` is asserted no port accepts or presents a transfer:
+* While ``rst_n`` is asserted no port accepts or presents a transfer, from
+  the first rising edge of ``clk`` in reset on (before it, in simulation from
+  a random start state, the registers have not yet been reset):
   ``tx_wait`` is high, and ``rx_valid``, ``fc_link_up``, ``fc_limit_valid``,
   ``fc_update_ack``, ``phy_tx_valid``, ``retrain_req``, ``cfg_ack`` and
   ``err_event`` are low.
@@ -733,8 +740,8 @@ Where events meet
    * - ``cfg_req`` during link down or in the first cycle after ``rst_n``
      - Accepted as at any other time.
    * - ``fc_update_req`` outside DL_Active
-     - Acknowledged. The new values go out in the next InitFC DLLPs, and no
-       UpdateFC is sent for them.
+     - Acknowledged. The new values go out in the next InitFC DLLPs or, if
+       DL_Active is entered first, in an UpdateFC soon after it.
 
 Measured figures
 ----------------
