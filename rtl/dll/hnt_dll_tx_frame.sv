@@ -41,9 +41,8 @@ module hnt_dll_tx_frame
     hnt_dll_lane_data_t data;
     logic               sop;
     logic               eop;
-    logic [2:0]         eop_dw;   // the LCRC slot
-    logic [TlpLenW-1:0] len_dw;   // with sop
-    hnt_dll_tlp_cr_t    credits;  // with sop
+    logic [2:0]         eop_dw;  // the LCRC slot
+    logic [TlpLenW-1:0] len_dw;  // with sop
   } entry_t;
 
   if (Depth != (1 << Aw) || Depth <= BeatLanes) begin : g_depth_check
@@ -73,6 +72,7 @@ module hnt_dll_tx_frame
   // TL BEAT
   logic take;
   logic keep;
+  logic [DllLanes-1:0][DllDwW-1:0] first_dw;  // header DW 0 of a start lane
   logic [DllLanes-1:0] content;  // lane belongs to a TLP
   logic [DllLanes-1:0] extra;  // TLP ends at DW 7, its LCRC needs one more lane
   entry_t [DllLanes-1:0] main_lane;
@@ -87,8 +87,7 @@ module hnt_dll_tx_frame
   assign content[1] = tx_sop_i[1] || (content[0] && !tx_eop_i[0]);
 
   for (genvar lane = 0; lane < DllLanes; lane++) begin : g_main
-    logic [DllDwW-1:0] dw0;
-    assign dw0 = tx_data_i[lane*DllLaneW+:DllDwW];
+    assign first_dw[lane] = tx_data_i[lane*DllLaneW+:DllDwW];
     assign extra[lane] = tx_eop_i[lane] && (tx_eop_dw_i[lane] == 3'(LastDw));
 
     always_comb begin
@@ -108,8 +107,8 @@ module hnt_dll_tx_frame
         main_lane[lane].eop_dw = tx_eop_dw_i[lane] + 3'd1;
       end
       if (tx_sop_i[lane]) begin
-        main_lane[lane].len_dw  = tlp_length(dw0[6:5], dw0[23], {dw0[17:16], dw0[31:24]});
-        main_lane[lane].credits = tlp_credits(dw0);
+        main_lane[lane].len_dw = tlp_length(first_dw[lane][6:5], first_dw[lane][23],
+                                            {first_dw[lane][17:16], first_dw[lane][31:24]});
       end
     end
   end
@@ -279,7 +278,7 @@ module hnt_dll_tx_frame
       cons_valid_q <= '0;
     end else begin
       lane_valid_q <= emit;
-      cons_valid_q <= start;
+      cons_valid_q <= keep ? tx_sop_i : '0;
     end
   end
 
@@ -292,8 +291,15 @@ module hnt_dll_tx_frame
         lane_q[lane].eop_dw <= head[lane].eop_dw;
         lane_q[lane].seq    <= head[lane].sop ? lane_seq[lane] : '0;
         lane_q[lane].len_dw <= head[lane].len_dw;
-        cons_q[lane]        <= head[lane].credits;
       end
+    end
+  end
+
+  // Credits are reported when the start is taken from the TL, so the TL's own
+  // count and the block's agree whatever holds the start in the FIFO.
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < DllLanes; lane++) begin
+      cons_q[lane] <= tlp_credits(first_dw[lane]);
     end
   end
 
@@ -333,8 +339,8 @@ module hnt_dll_tx_frame
   assert property (lane_valid_o[1] |-> lane_valid_o[0]);
   stop_obeyed :
   assert property (lane_valid_o != '0 |-> $past(!lane_stop_i));
-  credits_with_start :
-  assert property (cons_valid_o == (lane_valid_o & {lane_o[1].sop, lane_o[0].sop}));
+  credits_at_take :
+  assert property (cons_valid_o == $past(keep ? tx_sop_i : '0));
   start_allowed :
   assert property (start != '0 |-> start_ok_i && dl_active_i);
   start_in_window :

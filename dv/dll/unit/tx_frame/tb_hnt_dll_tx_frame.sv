@@ -268,14 +268,19 @@ module tb_hnt_dll_tx_frame;
     int            xfer;  // cycle of the beat's transfer
   } expect_t;
 
-  expect_t expected      [$];
-  int      cycle;
-  int      errors;
-  int      lanes_checked;
-  int      tlps_checked;
-  int      crc_lanes;
-  int      taken_beats;
-  int      dropped_beats;
+  expect_t                        expected        [$];
+  int                             cycle;
+  int                             errors;
+  int                             lanes_checked;
+  int                             tlps_checked;
+  int                             crc_lanes;
+  int                             taken_beats;
+  int                             dropped_beats;
+
+  // Credits of the starts taken, due on cons one cycle after the take
+  logic            [DllLanes-1:0] cons_due_valid;
+  hnt_dll_tlp_cr_t [DllLanes-1:0] cons_due;
+  int                             credits_checked;
 
   function automatic void take_beat(bit in_up);
     for (int slot = 0; slot < DllLanes; slot++) begin
@@ -287,6 +292,10 @@ module tb_hnt_dll_tx_frame;
       end
       if (item.index == 0) begin
         tlps[item.id].kept = in_up;
+        if (in_up) begin
+          cons_due_valid[slot] = 1'b1;
+          cons_due[slot]       = tlps[item.id].credits;
+        end
       end
       if (!in_up || !tlps[item.id].kept) begin
         continue;
@@ -400,10 +409,6 @@ module tb_hnt_dll_tx_frame;
     for (int slot = 0; slot < DllLanes; slot++) begin
       expect_t want;
       if (!lane_valid[slot]) begin
-        if (cons_valid[slot]) begin
-          $error("credits without a lane in slot %0d", slot);
-          errors++;
-        end
         continue;
       end
       if (expected.size() == 0) begin
@@ -428,11 +433,6 @@ module tb_hnt_dll_tx_frame;
                  lane[slot].len_dw, nts, want.lane.len_dw);
           errors++;
         end
-        if (!cons_valid[slot] || cons[slot] !== tlps[want.id].credits) begin
-          $error("TLP %0d credits %b %p, expected %p", want.id, cons_valid[slot], cons[slot],
-                 tlps[want.id].credits);
-          errors++;
-        end
         if (!prev_start_ok || !prev_dl_active) begin
           $error("TLP %0d started without start_ok and DL_Active", want.id);
           errors++;
@@ -449,10 +449,6 @@ module tb_hnt_dll_tx_frame;
         out_open = want.id;
         nts++;
       end else begin
-        if (cons_valid[slot]) begin
-          $error("credits on a lane without a start");
-          errors++;
-        end
         if (out_open != want.id) begin
           $error("lane of TLP %0d outside it", want.id);
           errors++;
@@ -461,6 +457,21 @@ module tb_hnt_dll_tx_frame;
       if (want.lane.eop) begin
         out_open = -1;
       end
+    end
+  endtask
+
+  task automatic check_credits();
+    if (!rst_n) begin
+      return;
+    end
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      if (cons_valid[slot] !== cons_due_valid[slot] ||
+          (cons_due_valid[slot] && cons[slot] !== cons_due[slot])) begin
+        $error("slot %0d credits %b %p, expected %b %p", slot, cons_valid[slot], cons[slot],
+               cons_due_valid[slot], cons_due[slot]);
+        errors++;
+      end
+      credits_checked += cons_due_valid[slot];
     end
   endtask
 
@@ -606,6 +617,9 @@ module tb_hnt_dll_tx_frame;
     room_wait_run      = 0;
     ack_hold           = 0;
     cycle              = 0;
+    credits_checked    = 0;
+    cons_due_valid     = '0;
+    cons_due           = '0;
     flush();
 
     rst_n        = 1'b0;
@@ -640,7 +654,9 @@ module tb_hnt_dll_tx_frame;
       end else begin
         check_lanes();
       end
+      check_credits();
       check_wait();
+      cons_due_valid = '0;
 
       // Transfer of this cycle
       transfer = beat.valid && !tx_wait;
@@ -735,7 +751,8 @@ module tb_hnt_dll_tx_frame;
              lanes_checked, crc_lanes);
     $display("beats taken %0d, dropped %0d, wait cycles %0d, link resets %0d, core resets %0d",
              taken_beats, dropped_beats, wait_cycles, link_resets, core_resets);
-    $display("cycles with 2,048 TLPs unacknowledged %0d", window_full_cycles);
+    $display("cycles with 2,048 TLPs unacknowledged %0d, credit entries %0d", window_full_cycles,
+             credits_checked);
     if (expected.size() != 0) begin
       $error("%0d lanes never emitted", expected.size());
       errors++;
