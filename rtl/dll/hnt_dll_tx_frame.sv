@@ -247,10 +247,24 @@ module hnt_dll_tx_frame
     end
   end
 
-  // The register first loads at the third edge that samples rst_n high, one
-  // cycle after the port must take beats, so it resets low and the reset itself
-  // holds tx_wait high.
-  assign tx_wait_o = tx_wait_q || !rst_n;
+  // DL_UP EDGES
+  // tx_wait is formed from registers only, but follows DL_Up in the cycle it
+  // changes: low from the cycle DL_Up falls, and high in the first cycle of
+  // FC_INIT2, which the register computed while DL_Up was still low. The
+  // register first loads at the third edge that samples rst_n high, one cycle
+  // after the port must take beats, so it resets low and the reset itself holds
+  // tx_wait high.
+  logic up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= dl_up_i && !link_reset_i;
+    end
+  end
+
+  assign tx_wait_o = !rst_n || (dl_up_i && (tx_wait_q || !up_q));
 
   // FIFO WRITE
   always_ff @(posedge clk) begin
@@ -332,7 +346,9 @@ module hnt_dll_tx_frame
   wait_inside_for_room :
   assert property (tx_wait_q && open_q |-> fill_q > count_t'(RoomLimit));
   no_wait_outside_up :
-  assert property (!dl_up_i |=> !tx_wait_o);
+  assert property (!dl_up_i |-> !tx_wait_o);
+  wait_on_up :
+  assert property (dl_up_i && !up_q |-> tx_wait_o && !open_q);
 
   // LANE STREAM
   slot_order :

@@ -490,11 +490,15 @@ module tb_hnt_dll_tx_frame;
       end
       return;
     end
-    if (!prev_dl_up && tx_wait) begin
+    if (!dl_up && tx_wait) begin
       $error("tx_wait high outside DL_Up");
       errors++;
     end
-    if (prev_dl_up && !prev_link_reset && tl_open < 0 &&
+    if (dl_up && !prev_dl_up && !tx_wait) begin
+      $error("tx_wait low in the first cycle of FC_INIT2");
+      errors++;
+    end
+    if (dl_up && prev_dl_up && !prev_link_reset && tl_open < 0 &&
         (!prev_start_ok || !prev_dl_active || window_full(
             nts, prev_ackd
         )) && !tx_wait) begin
