@@ -73,6 +73,10 @@ def read_summary(path):
 
 def read_endpoints(path):
     endpoints = []
+    lines = [line for line in read_lines(path) if line.strip() and not is_comment(line)]
+    # With no failing endpoint the report holds this one line and nothing else.
+    if [line.strip() for line in lines] == ["no path is found"]:
+        return endpoints
     for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or is_comment(line):
             continue
