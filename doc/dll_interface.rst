@@ -758,9 +758,11 @@ The testbench counts the block's figures as follows, each with
    * - Transmit rate
      - Payload bytes of first transmissions on the PHY transmit port, divided
        by the cycles from the transfer of the run's first start beat to that
-       of its last end beat, with the TL presenting 4 KB of writes at MPS 256
-       back to back from one start byte, and Acks returned 300 cycles after
-       each TLP. The worst start byte of 0 to 63 counts.
+       of its last end beat, with the TL presenting 4 KB writes at MPS 256
+       back to back, two from each start byte 0 to 63 in turn, and Acks
+       returned 300 cycles after each TLP. The figure is taken over the whole
+       run, as Huntite-TL's transmit figure is. The lowest rate over the two
+       writes of one start byte is printed beside it.
      - at least 40 bytes a cycle
    * - Receive rate
      - Payload bytes of completions delivered to the TL, divided by the cycles
