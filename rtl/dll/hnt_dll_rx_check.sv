@@ -169,7 +169,12 @@ module hnt_dll_rx_check
   // TLP VERDICTS
   // Ends are decided in lane order, the second against the receive state the
   // first one leaves, so lane 0's outcome selects between lane 1's distances.
+  // A Nak still due when a TLP is accepted in order is replaced by an Ack due
+  // at once, so the partner does not replay what has now arrived.
   logic                        nak_scheduled_q;
+  logic                        nak_due_q;
+  logic                        nak_due_next;
+  logic                        nak_replaced;  // a due Nak became an Ack
   logic         [DllLanes-1:0] tlp_end;
   logic         [DllLanes-1:0] dropped;  // ended bad by the PHY
   logic         [DllLanes-1:0] accept;
@@ -187,9 +192,12 @@ module hnt_dll_rx_check
   always_comb begin
     logic         accepted_before;
     logic         scheduled;
+    logic         nak_waiting;
     hnt_dll_seq_t gap;
     accepted_before = 1'b0;
     scheduled       = nak_scheduled_q;
+    nak_waiting     = nak_due_q && !nak_sent_i;
+    nak_replaced    = 1'b0;
     for (int unsigned lane = 0; lane < DllLanes; lane++) begin
       gap             = accepted_before ? distance_next[lane] : distance[lane];
       accept[lane]    = 1'b0;
@@ -200,9 +208,12 @@ module hnt_dll_rx_check
         if (!in_crc_ok_i[lane] || (gap > DupWindow)) begin
           bad_tlp[lane] = 1'b1;
           nak_new[lane] = !scheduled;
+          nak_waiting   = nak_waiting || !scheduled;
           scheduled     = 1'b1;
         end else if (gap == '0) begin
           accept[lane]    = 1'b1;
+          nak_replaced    = nak_replaced || nak_waiting;
+          nak_waiting     = 1'b0;
           scheduled       = 1'b0;
           accepted_before = 1'b1;
         end else begin
@@ -211,6 +222,7 @@ module hnt_dll_rx_check
       end
     end
     nak_scheduled_next = scheduled;
+    nak_due_next       = nak_waiting;
   end
 
   hnt_dll_seq_t acknak_seq_q;  // NEXT_RCV_SEQ - 1
@@ -467,7 +479,6 @@ module hnt_dll_rx_check
   logic [AckTimerW-1:0] ack_timer_q;
   logic                 ack_timer_done;
   logic                 ack_due_q;
-  logic                 nak_due_q;
 
   assign covered        = ack_sent_i || nak_sent_i;
   assign accepted_any   = |accept;
@@ -491,8 +502,9 @@ module hnt_dll_rx_check
       end else if (ack_timer_q != '1) begin
         ack_timer_q <= ack_timer_q + 1'b1;
       end
-      ack_due_q <= (ack_due_q && !covered) || (ack_timer_done && !covered) || (|duplicate);
-      nak_due_q <= (nak_due_q && !nak_sent_i) || (|nak_new);
+      ack_due_q <= (ack_due_q && !covered) || (ack_timer_done && !covered) || (|duplicate) ||
+          nak_replaced;
+      nak_due_q <= nak_due_next;
     end
   end
 
@@ -595,6 +607,8 @@ module hnt_dll_rx_check
   assert property (acknak_seq_q == nrs_q - hnt_dll_seq_t'(1));
   one_nak_per_beat :
   assert property ($onehot0(nak_new));
+  nak_due_while_scheduled :
+  assert property (nak_due_q |-> nak_scheduled_q);
   rcvd_slot_order :
   assert property (rcvd_valid_o[1] |-> rcvd_valid_o[0]);
   accepted_pulse :

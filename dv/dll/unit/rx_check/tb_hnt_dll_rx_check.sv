@@ -251,6 +251,8 @@ module tb_hnt_dll_rx_check;
   tlp_c               m_rcvd                                                [$];
   logic        [11:0] m_nrs_work;  // state between the two ends of one beat
   bit                 m_nak_work;
+  bit                 m_nak_waiting;  // a Nak due and not yet sent
+  bit                 m_nak_replaced;
 
   task automatic model_reset();
     m_nrs           = '0;
@@ -281,6 +283,7 @@ module tb_hnt_dll_rx_check;
   int unsigned n_lcrc_lane;
   int unsigned n_lcrc_next_beat;
   int unsigned n_acks;
+  int unsigned n_replaced;
   int unsigned n_naks;
   int unsigned n_closes;
   int unsigned n_link_resets;
@@ -328,10 +331,17 @@ module tb_hnt_dll_rx_check;
     if (tlp.crc_bad || (back != 0 && back > 2048)) begin
       bad = 1'b1;
       nak = !m_nak_work;
+      if (nak) m_nak_waiting = 1'b1;
       m_nak_work = 1'b1;
       n_bad++;
     end else if (back == 0) begin
+      // A Nak not yet sent gives way to an Ack now that the TLP is in.
       accepted = 1'b1;
+      if (m_nak_waiting) begin
+        m_nak_replaced = 1'b1;
+        n_replaced++;
+      end
+      m_nak_waiting = 1'b0;
       m_nrs_work++;
       m_nak_work = 1'b0;
       n_accepted++;
@@ -348,7 +358,6 @@ module tb_hnt_dll_rx_check;
     bit   any_accept;
     bit   any_dup;
     bit   any_bad;
-    bit   any_nak;
     bit   covered;
     int   ends;
     tlp_c accepted_now[$];
@@ -385,13 +394,14 @@ module tb_hnt_dll_rx_check;
     check_tl();
 
     // Next state from this cycle's inputs
-    m_nrs_work = m_nrs;
-    m_nak_work = m_nak_scheduled;
-    any_accept = 1'b0;
-    any_dup    = 1'b0;
-    any_bad    = 1'b0;
-    any_nak    = 1'b0;
-    ends       = 0;
+    m_nrs_work     = m_nrs;
+    m_nak_work     = m_nak_scheduled;
+    m_nak_waiting  = m_nak_due && !nak_sent;
+    m_nak_replaced = 1'b0;
+    any_accept     = 1'b0;
+    any_dup        = 1'b0;
+    any_bad        = 1'b0;
+    ends           = 0;
     if (driven_valid) begin
       for (int lane = 0; lane < DllLanes; lane++) begin
         lane_c item;
@@ -421,7 +431,6 @@ module tb_hnt_dll_rx_check;
             any_accept |= accepted;
             any_dup |= dup;
             any_bad |= bad;
-            any_nak |= nak;
             if (accepted) accepted_now.push_back(item.tlp);
             ends++;
           end
@@ -434,9 +443,9 @@ module tb_hnt_dll_rx_check;
     if (!rst_n || link_reset) begin
       model_reset();
     end else begin
-      m_ack_due       = (m_ack_due && !covered) || (m_pending && !covered && m_timer >= limit_now)
-          || any_dup;
-      m_nak_due = (m_nak_due && !nak_sent) || any_nak;
+      m_ack_due = (m_ack_due && !covered) || (m_pending && !covered && m_timer >= limit_now) ||
+          any_dup || m_nak_replaced;
+      m_nak_due = m_nak_waiting;
       if (covered || !m_pending) m_timer = 0;
       else if (m_timer < 65535) m_timer++;
       m_pending       = (m_pending && !covered) || any_accept;
@@ -674,22 +683,15 @@ module tb_hnt_dll_rx_check;
   endtask
 
   // ACK AND NAK SENDER
-  // A due level seen in one cycle is answered in a later one, and never in two
-  // cycles running, because the level drops only after the pulse.
-  bit sent_last;
+  // As in the transmit mux, a slot for a DLLP opens at random and takes the
+  // Nak due, else the Ack due, of the same cycle.
+  logic send_slot;
+
+  assign nak_sent = send_slot && nak_due;
+  assign ack_sent = send_slot && ack_due && !nak_due;
 
   task automatic drive_sender(bit quiet);
-    bit ack;
-    bit nak;
-    ack = 1'b0;
-    nak = 1'b0;
-    if (!quiet && !sent_last && ($urandom_range(99) < send_pct)) begin
-      if (nak_due) nak = 1'b1;
-      else if (ack_due) ack = 1'b1;
-    end
-    ack_sent <= ack;
-    nak_sent <= nak;
-    sent_last = ack || nak;
+    send_slot <= !quiet && ($urandom_range(99) < send_pct);
   endtask
 
   // LINK AND RESET SCHEDULE
@@ -709,6 +711,7 @@ module tb_hnt_dll_rx_check;
     n_lcrc_lane = 0;
     n_lcrc_next_beat = 0;
     n_acks = 0;
+    n_replaced = 0;
     n_naks = 0;
     n_closes = 0;
     n_link_resets = 0;
@@ -716,7 +719,6 @@ module tb_hnt_dll_rx_check;
     n_delivered = 0;
     max_delay = 0;
     next_id = 0;
-    sent_last = 1'b0;
     if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 40000;
     if (!$value$plusargs("idle_pct=%d", idle_pct)) idle_pct = 20;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 30;
@@ -741,8 +743,7 @@ module tb_hnt_dll_rx_check;
     rst_n          = 1'b1;
     link_reset     = 1'b1;
     dl_up          = 1'b0;
-    ack_sent       = 1'b0;
-    nak_sent       = 1'b0;
+    send_slot      = 1'b0;
     drive_idle();
     #1 rst_n = 1'b0;
     cycle = -1;
@@ -823,6 +824,7 @@ module tb_hnt_dll_rx_check;
              n_dup, n_bad, n_phy_bad, n_dead, n_delivered);
     $display("two ends %0d LCRC lanes %0d of them in the next beat %0d acks %0d naks %0d",
              n_two_ends, n_lcrc_lane, n_lcrc_next_beat, n_acks, n_naks);
+    $display("Naks replaced by Acks %0d", n_replaced);
     $display("link resets %0d closing beats %0d core resets %0d longest TL delay %0d",
              n_link_resets, n_closes, n_core_resets, max_delay);
     $display("FIGURE rx_check longest TL end delay %0d cycles after the PHY end beat",
@@ -831,6 +833,7 @@ module tb_hnt_dll_rx_check;
     if (n_accepted == 0 || n_delivered == 0 || n_acks == 0) fail("no traffic accepted");
     if (crc_pct != 0 && n_naks == 0) fail("no Nak sent");
     if (dup_pct != 0 && n_dup == 0) fail("no duplicate");
+    if (crc_pct != 0 && send_pct < 50 && n_replaced == 0) fail("no Nak replaced by an Ack");
     if (short_pct != 0 && n_two_ends == 0) fail("no beat with two ends");
     if (fill_pct != 0 && n_lcrc_next_beat == 0) fail("no LCRC alone in lane 0");
     if (link_period != 0 && (n_link_resets == 0 || n_closes == 0)) begin
