@@ -64,6 +64,9 @@ module hnt_dll_rx_check
   assign up_now = up_pipe_q[LcrcLatency-1];
 
   // INPUT FRAMING
+  // The framing and the decisions below assume a valid beat, and the beat
+  // valid selects their effect last, because it arrives with the lanes and
+  // fans out to every state bit.
   logic                           beat;
   logic                           open_q;  // a TLP continues past the last beat
   logic                           open_live_q;  // and it is delivered
@@ -116,8 +119,8 @@ module hnt_dll_rx_check
     carry_distance      = open_distance;
     carry_distance_next = open_distance_next;
     for (int unsigned lane = 0; lane < DllLanes; lane++) begin
-      sop[lane]    = beat && in_lane_i[lane].sop;
-      active[lane] = beat && (in_lane_i[lane].sop || carry);
+      sop[lane]    = in_lane_i[lane].sop;
+      active[lane] = in_lane_i[lane].sop || carry;
       eop[lane]    = active[lane] && in_lane_i[lane].eop;
       if (sop[lane]) begin
         live[lane]          = up_now;
@@ -177,6 +180,7 @@ module hnt_dll_rx_check
   logic                        nak_replaced;  // a due Nak became an Ack
   logic         [DllLanes-1:0] tlp_end;
   logic         [DllLanes-1:0] dropped;  // ended bad by the PHY
+  logic         [DllLanes-1:0] accept_raw;  // outcomes if the beat is valid
   logic         [DllLanes-1:0] accept;
   logic         [DllLanes-1:0] duplicate;
   logic         [DllLanes-1:0] bad_tlp;
@@ -193,17 +197,18 @@ module hnt_dll_rx_check
     logic         accepted_before;
     logic         scheduled;
     logic         nak_waiting;
+    logic         replaced;
     hnt_dll_seq_t gap;
     accepted_before = 1'b0;
     scheduled       = nak_scheduled_q;
     nak_waiting     = nak_due_q && !nak_sent_i;
-    nak_replaced    = 1'b0;
+    replaced        = 1'b0;
     for (int unsigned lane = 0; lane < DllLanes; lane++) begin
-      gap             = accepted_before ? distance_next[lane] : distance[lane];
-      accept[lane]    = 1'b0;
-      duplicate[lane] = 1'b0;
-      bad_tlp[lane]   = 1'b0;
-      nak_new[lane]   = 1'b0;
+      gap              = accepted_before ? distance_next[lane] : distance[lane];
+      accept_raw[lane] = 1'b0;
+      duplicate[lane]  = 1'b0;
+      bad_tlp[lane]    = 1'b0;
+      nak_new[lane]    = 1'b0;
       if (tlp_end[lane] && !dropped[lane]) begin
         if (!in_crc_ok_i[lane] || (gap > DupWindow)) begin
           bad_tlp[lane] = 1'b1;
@@ -211,25 +216,30 @@ module hnt_dll_rx_check
           nak_waiting   = nak_waiting || !scheduled;
           scheduled     = 1'b1;
         end else if (gap == '0) begin
-          accept[lane]    = 1'b1;
-          nak_replaced    = nak_replaced || nak_waiting;
-          nak_waiting     = 1'b0;
-          scheduled       = 1'b0;
-          accepted_before = 1'b1;
+          accept_raw[lane] = 1'b1;
+          replaced         = replaced || nak_waiting;
+          nak_waiting      = 1'b0;
+          scheduled        = 1'b0;
+          accepted_before  = 1'b1;
         end else begin
           duplicate[lane] = 1'b1;
         end
       end
     end
-    nak_scheduled_next = scheduled;
-    nak_due_next       = nak_waiting;
+    accept             = accept_raw & {DllLanes{beat}};
+    duplicate          = duplicate & {DllLanes{beat}};
+    bad_tlp            = bad_tlp & {DllLanes{beat}};
+    nak_new            = nak_new & {DllLanes{beat}};
+    nak_replaced       = replaced && beat;
+    nak_scheduled_next = beat ? scheduled : nak_scheduled_q;
+    nak_due_next       = beat ? nak_waiting : (nak_due_q && !nak_sent_i);
   end
 
   hnt_dll_seq_t acknak_seq_q;  // NEXT_RCV_SEQ - 1
   hnt_dll_seq_t acknak_seq_next;
 
   always_comb begin
-    case (accept)
+    case (accept_raw)
       2'b11: begin
         nrs_next        = nrs_q + hnt_dll_seq_t'(2);
         acknak_seq_next = acknak_seq_q + hnt_dll_seq_t'(2);
@@ -243,6 +253,10 @@ module hnt_dll_rx_check
         acknak_seq_next = acknak_seq_q;
       end
     endcase
+    if (!beat) begin
+      nrs_next        = nrs_q;
+      acknak_seq_next = acknak_seq_q;
+    end
   end
 
   // TL VIEW OF THE BEAT
@@ -265,13 +279,13 @@ module hnt_dll_rx_check
       tl_sop[lane]     = sop[lane] && live[lane];
       tl_eop[lane]     = tl_present[lane] && eop[lane];
       tl_eop_dw[lane]  = short_tlp[lane] ? 3'd0 : (in_lane_i[lane].eop_dw - 3'd1);
-      tl_discard[lane] = tl_eop[lane] && !accept[lane];
+      tl_discard[lane] = tl_eop[lane] && !accept_raw[lane];
     end
     // Lane 0 ends where lane 1 holds only the LCRC of the same TLP
     if (tl_present[0] && lcrc_only[1]) begin
       tl_eop[0]     = 1'b1;
       tl_eop_dw[0]  = 3'd7;
-      tl_discard[0] = !accept[1];
+      tl_discard[0] = !accept_raw[1];
     end
     tl_pending = tl_present[1] && !eop[1];
     patch_held = lcrc_only[0] && live[0];
@@ -317,7 +331,7 @@ module hnt_dll_rx_check
       if (patch_held) begin
         out_eop[1]     = 1'b1;
         out_eop_dw[1]  = 3'd7;
-        out_discard[1] = !accept[0];
+        out_discard[1] = !accept_raw[0];
       end
     end else if (!held_pending_q) begin
       release_lane = held_present_q;
@@ -536,7 +550,7 @@ module hnt_dll_rx_check
   // Accepted TLPs fill slot 0 first
   always_ff @(posedge clk) begin
     if (accepted_any) begin
-      rcvd_q[0] <= accept[0] ? lane_cr[0] : lane_cr[1];
+      rcvd_q[0] <= accept_raw[0] ? lane_cr[0] : lane_cr[1];
       rcvd_q[1] <= lane_cr[1];
     end
   end
