@@ -1,6 +1,7 @@
 // Receive TLP check, cut-through delivery to the TL and Ack/Nak scheduling.
 module hnt_dll_rx_check
   import hnt_dll_pkg::*;
+  import hnt_dll_rx_check_pkg::*;
 (
     input  logic                                 clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -41,186 +42,79 @@ module hnt_dll_rx_check
 );
 
   localparam int unsigned AckTimerW = 16;
-  localparam hnt_dll_seq_t DupWindow = hnt_dll_seq_t'(MaxUnacked);  // farthest duplicate distance
 
-  typedef logic [DllLanes-1:0][DllLaneDw-1:0] dw_mask_t;
+  // FRAMING STAGE
+  hnt_dll_rx_frame_t                  frame;
+  hnt_dll_beat_t                      frame_data;
+  hnt_dll_seq_t      [SeqOffsets-1:0] nrs_span;  // NEXT_RCV_SEQ + 0 to 3
+  logic                               beat;
 
-  // LINK UP AT THE PHY
-  // A TLP is delivered when its start beat reached the PHY port in DL_Up. The
-  // flag travels beside the LCRC pipeline and is cleared with the link.
-  logic [LcrcLatency-1:0] up_pipe_q;
-  logic                   up_now;
+  hnt_dll_rx_check_frame u_frame (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_reset_i(link_reset_i),
+      .dl_up_i     (dl_up_i),
+      .in_valid_i  (in_valid_i),
+      .in_lane_i   (in_lane_i),
+      .in_crc_ok_i (in_crc_ok_i),
+      .nrs_span_i  (nrs_span),
+      .frame_o     (frame),
+      .frame_data_o(frame_data)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      up_pipe_q <= '0;
-    end else if (link_reset_i) begin
-      up_pipe_q <= '0;
-    end else begin
-      up_pipe_q <= {up_pipe_q[LcrcLatency-2:0], dl_up_i};
-    end
-  end
-
-  assign up_now = up_pipe_q[LcrcLatency-1];
-
-  // INPUT FRAMING
-  // The framing and the decisions below assume a valid beat, and the beat
-  // valid selects their effect last, because it arrives with the lanes and
-  // fans out to every state bit.
-  logic                           beat;
-  logic                           open_q;  // a TLP continues past the last beat
-  logic                           open_live_q;  // and it is delivered
-  hnt_dll_seq_t                   open_seq_q;
-  hnt_dll_tlp_cr_t                open_cr_q;
-  logic            [DllLanes-1:0] active;  // lane carries part of a TLP
-  logic            [DllLanes-1:0] live;  // and that TLP is delivered
-  logic            [DllLanes-1:0] sop;
-  logic            [DllLanes-1:0] eop;
-  logic            [DllLanes-1:0] lcrc_only;  // end lane holding only the LCRC DW
-  logic            [DllLanes-1:0] short_tlp;  // a start and end lane with no DW before the LCRC
-  hnt_dll_seq_t    [DllLanes-1:0] lane_seq;  // sequence number of the lane's TLP
-  hnt_dll_tlp_cr_t [DllLanes-1:0] lane_cr;
-  hnt_dll_tlp_cr_t [DllLanes-1:0] sop_cr;
-  hnt_dll_seq_t    [DllLanes-1:0] distance;  // NEXT_RCV_SEQ - seq before lane 0
-  hnt_dll_seq_t    [DllLanes-1:0] distance_next;  // the same after one acceptance
-  hnt_dll_seq_t    [DllLanes-1:0] sop_distance;
-  hnt_dll_seq_t    [DllLanes-1:0] sop_distance_next;
-  hnt_dll_seq_t                   open_distance;
-  hnt_dll_seq_t                   open_distance_next;
-  hnt_dll_seq_t                   nrs_q;  // NEXT_RCV_SEQ
-
-  assign beat               = in_valid_i[0];
-
-  // Distances to NEXT_RCV_SEQ are formed for every source of a sequence number
-  // beside the framing, which then only selects.
-  assign open_distance      = nrs_q - open_seq_q;
-  assign open_distance_next = nrs_q - open_seq_q + hnt_dll_seq_t'(1);
-
-  for (genvar lane = 0; lane < DllLanes; lane++) begin : g_sop_distance
-    assign sop_distance[lane]      = nrs_q - in_lane_i[lane].seq;
-    assign sop_distance_next[lane] = nrs_q - in_lane_i[lane].seq + hnt_dll_seq_t'(1);
-  end
-
-  for (genvar lane = 0; lane < DllLanes; lane++) begin : g_sop_cr
-    assign sop_cr[lane] = tlp_credits(in_lane_i[lane].data[DllDwW-1:0]);
-  end
-
-  always_comb begin
-    logic carry;  // lane continues the TLP of the lane before
-    logic carry_live;
-    hnt_dll_seq_t carry_seq;
-    hnt_dll_tlp_cr_t carry_cr;
-    hnt_dll_seq_t carry_distance;
-    hnt_dll_seq_t carry_distance_next;
-    carry               = open_q;
-    carry_live          = open_live_q;
-    carry_seq           = open_seq_q;
-    carry_cr            = open_cr_q;
-    carry_distance      = open_distance;
-    carry_distance_next = open_distance_next;
-    for (int unsigned lane = 0; lane < DllLanes; lane++) begin
-      sop[lane]    = in_lane_i[lane].sop;
-      active[lane] = in_lane_i[lane].sop || carry;
-      eop[lane]    = active[lane] && in_lane_i[lane].eop;
-      if (sop[lane]) begin
-        live[lane]          = up_now;
-        lane_seq[lane]      = in_lane_i[lane].seq;
-        lane_cr[lane]       = sop_cr[lane];
-        distance[lane]      = sop_distance[lane];
-        distance_next[lane] = sop_distance_next[lane];
-      end else begin
-        live[lane]          = active[lane] && carry_live;
-        lane_seq[lane]      = carry_seq;
-        lane_cr[lane]       = carry_cr;
-        distance[lane]      = carry_distance;
-        distance_next[lane] = carry_distance_next;
-      end
-      lcrc_only[lane]     = eop[lane] && !sop[lane] && (in_lane_i[lane].eop_dw == 3'd0);
-      short_tlp[lane]     = eop[lane] && sop[lane] && (in_lane_i[lane].eop_dw == 3'd0);
-      carry               = active[lane] && !eop[lane];
-      carry_live          = live[lane];
-      carry_seq           = lane_seq[lane];
-      carry_cr            = lane_cr[lane];
-      carry_distance      = distance[lane];
-      carry_distance_next = distance_next[lane];
-    end
-  end
-
-  logic open_next;
-  logic open_live_next;
-
-  assign open_next      = beat ? (active[DllLanes-1] && !eop[DllLanes-1]) : open_q;
-  assign open_live_next = (beat ? live[DllLanes-1] : open_live_q) && open_next && !link_reset_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q      <= 1'b0;
-      open_live_q <= 1'b0;
-    end else begin
-      open_q      <= open_next;
-      open_live_q <= open_live_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat) begin
-      open_seq_q <= lane_seq[DllLanes-1];
-      open_cr_q  <= lane_cr[DllLanes-1];
-    end
-  end
+  assign beat = frame.valid;
 
   // TLP VERDICTS
   // Ends are decided in lane order, the second against the receive state the
-  // first one leaves, so lane 0's outcome selects between lane 1's distances.
+  // first one leaves. The framing stage classified each lane against every
+  // NEXT_RCV_SEQ reachable by now, and the advance of the last beat and lane 0's
+  // outcome select the class. The outcomes assume a valid beat, and the beat
+  // valid selects their effect last.
   // A Nak still due when a TLP is accepted in order is replaced by an Ack due
   // at once, so the partner does not replay what has now arrived.
-  logic                        nak_scheduled_q;
-  logic                        nak_due_q;
-  logic                        nak_due_next;
-  logic                        nak_replaced;  // a due Nak became an Ack
-  logic         [DllLanes-1:0] tlp_end;
-  logic         [DllLanes-1:0] dropped;  // ended bad by the PHY
-  logic         [DllLanes-1:0] accept_raw;  // outcomes if the beat is valid
-  logic         [DllLanes-1:0] accept;
-  logic         [DllLanes-1:0] duplicate;
-  logic         [DllLanes-1:0] bad_tlp;
-  logic         [DllLanes-1:0] nak_new;
-  hnt_dll_seq_t                nrs_next;
-  logic                        nak_scheduled_next;
-
-  for (genvar lane = 0; lane < DllLanes; lane++) begin : g_distance
-    assign tlp_end[lane] = eop[lane] && live[lane];
-    assign dropped[lane] = in_lane_i[lane].bad || short_tlp[lane];
-  end
+  logic                nak_scheduled_q;
+  logic                nak_due_q;
+  logic                nak_due_next;
+  logic                nak_replaced;  // a due Nak became an Ack
+  logic [         1:0] advance_q;  // TLPs accepted in the last cycle
+  logic [         1:0] advance;
+  logic [DllLanes-1:0] accept_raw;  // outcomes if the beat is valid
+  logic [DllLanes-1:0] accept;
+  logic [DllLanes-1:0] duplicate;
+  logic [DllLanes-1:0] bad_tlp;
+  logic [DllLanes-1:0] nak_new;
+  logic                nak_scheduled_next;
 
   always_comb begin
-    logic         accepted_before;
-    logic         scheduled;
-    logic         nak_waiting;
-    logic         replaced;
-    hnt_dll_seq_t gap;
-    accepted_before = 1'b0;
-    scheduled       = nak_scheduled_q;
-    nak_waiting     = nak_due_q && !nak_sent_i;
-    replaced        = 1'b0;
+    logic [1:0] offset;
+    logic       scheduled;
+    logic       nak_waiting;
+    logic       replaced;
+    logic       in_order;
+    logic       is_duplicate;
+    offset      = advance_q;
+    scheduled   = nak_scheduled_q;
+    nak_waiting = nak_due_q && !nak_sent_i;
+    replaced    = 1'b0;
     for (int unsigned lane = 0; lane < DllLanes; lane++) begin
-      gap              = accepted_before ? distance_next[lane] : distance[lane];
+      in_order         = frame.lane[lane].in_order[offset];
+      is_duplicate     = frame.lane[lane].duplicate[offset];
       accept_raw[lane] = 1'b0;
       duplicate[lane]  = 1'b0;
       bad_tlp[lane]    = 1'b0;
       nak_new[lane]    = 1'b0;
-      if (tlp_end[lane] && !dropped[lane]) begin
-        if (!in_crc_ok_i[lane] || (gap > DupWindow)) begin
+      if (frame.lane[lane].tlp_end && !frame.lane[lane].dropped) begin
+        if (!frame.lane[lane].crc_ok || (!in_order && !is_duplicate)) begin
           bad_tlp[lane] = 1'b1;
           nak_new[lane] = !scheduled;
           nak_waiting   = nak_waiting || !scheduled;
           scheduled     = 1'b1;
-        end else if (gap == '0) begin
+        end else if (in_order) begin
           accept_raw[lane] = 1'b1;
           replaced         = replaced || nak_waiting;
           nak_waiting      = 1'b0;
           scheduled        = 1'b0;
-          accepted_before  = 1'b1;
+          offset           = offset + 2'd1;
         end else begin
           duplicate[lane] = 1'b1;
         end
@@ -233,73 +127,46 @@ module hnt_dll_rx_check
     nak_replaced       = replaced && beat;
     nak_scheduled_next = beat ? scheduled : nak_scheduled_q;
     nak_due_next       = beat ? nak_waiting : (nak_due_q && !nak_sent_i);
+    advance            = beat ? (2'(accept_raw[0]) + 2'(accept_raw[1])) : 2'd0;
   end
 
-  hnt_dll_seq_t acknak_seq_q;  // NEXT_RCV_SEQ - 1
-  hnt_dll_seq_t acknak_seq_next;
+  // RECEIVE SEQUENCE NUMBERS
+  // NEXT_RCV_SEQ is kept with its neighbours, from NEXT_RCV_SEQ - 1 (the Ack
+  // and Nak number) to NEXT_RCV_SEQ + 3, so an advance by one or two TLPs
+  // selects registers, and only the two new top values need an adder.
+  localparam int unsigned SeqSpan = SeqOffsets + 1;
+  localparam hnt_dll_seq_t [SeqSpan-1:0] SeqSpanReset = {
+    hnt_dll_seq_t'(3), hnt_dll_seq_t'(2), hnt_dll_seq_t'(1), hnt_dll_seq_t'(0), hnt_dll_seq_t'(4095)
+  };
+
+  hnt_dll_seq_t [SeqSpan-1:0] seq_span_q;
+  hnt_dll_seq_t [SeqSpan+1:0] seq_span_ahead;
+  hnt_dll_seq_t [SeqSpan-1:0] seq_span_next;
+
+  assign nrs_span = seq_span_q[SeqSpan-1:1];
 
   always_comb begin
-    case (accept_raw)
-      2'b11: begin
-        nrs_next        = nrs_q + hnt_dll_seq_t'(2);
-        acknak_seq_next = acknak_seq_q + hnt_dll_seq_t'(2);
-      end
-      2'b01, 2'b10: begin
-        nrs_next        = nrs_q + hnt_dll_seq_t'(1);
-        acknak_seq_next = acknak_seq_q + hnt_dll_seq_t'(1);
-      end
-      default: begin
-        nrs_next        = nrs_q;
-        acknak_seq_next = acknak_seq_q;
-      end
-    endcase
-    if (!beat) begin
-      nrs_next        = nrs_q;
-      acknak_seq_next = acknak_seq_q;
+    seq_span_ahead[SeqSpan-1:0] = seq_span_q;
+    seq_span_ahead[SeqSpan]     = seq_span_q[SeqSpan-1] + hnt_dll_seq_t'(1);
+    seq_span_ahead[SeqSpan+1]   = seq_span_q[SeqSpan-1] + hnt_dll_seq_t'(2);
+    for (int unsigned index = 0; index < SeqSpan; index++) begin
+      case (advance)
+        2'd2: seq_span_next[index] = seq_span_ahead[index+2];
+        2'd1: seq_span_next[index] = seq_span_ahead[index+1];
+        default: seq_span_next[index] = seq_span_q[index];
+      endcase
     end
   end
 
   // TL VIEW OF THE BEAT
-  // Lanes keep their place. The LCRC DW and the DWs after it are zeroed, a lane
-  // holding only the LCRC is empty, and its TLP ends at DW 7 of the lane before.
-  // When that lane is lane 1 of an earlier beat, the held beat is patched.
-  logic          [DllLanes-1:0]      tl_present;
-  logic          [DllLanes-1:0]      tl_sop;
-  logic          [DllLanes-1:0]      tl_eop;
-  logic          [DllLanes-1:0][2:0] tl_eop_dw;
-  logic          [DllLanes-1:0]      tl_discard;
-  logic                              tl_pending;  // lane 1 may still become the TL end
-  logic                              patch_held;
-  dw_mask_t                          tl_keep;
-  hnt_dll_beat_t                     tl_data;
+  logic [DllLanes-1:0] tl_discard;
 
   always_comb begin
     for (int unsigned lane = 0; lane < DllLanes; lane++) begin
-      tl_present[lane] = active[lane] && live[lane] && !lcrc_only[lane];
-      tl_sop[lane]     = sop[lane] && live[lane];
-      tl_eop[lane]     = tl_present[lane] && eop[lane];
-      tl_eop_dw[lane]  = short_tlp[lane] ? 3'd0 : (in_lane_i[lane].eop_dw - 3'd1);
-      tl_discard[lane] = tl_eop[lane] && !accept_raw[lane];
+      tl_discard[lane] = frame.lane[lane].tl_eop && !accept_raw[lane];
     end
-    // Lane 0 ends where lane 1 holds only the LCRC of the same TLP
-    if (tl_present[0] && lcrc_only[1]) begin
-      tl_eop[0]     = 1'b1;
-      tl_eop_dw[0]  = 3'd7;
+    if (frame.lane0_for_lane1) begin
       tl_discard[0] = !accept_raw[1];
-    end
-    tl_pending = tl_present[1] && !eop[1];
-    patch_held = lcrc_only[0] && live[0];
-    for (int unsigned lane = 0; lane < DllLanes; lane++) begin
-      for (int unsigned dw = 0; dw < DllLaneDw; dw++) begin
-        tl_keep[lane][dw] = tl_present[lane] && (!tl_eop[lane] || (3'(dw) <= tl_eop_dw[lane]));
-      end
-    end
-  end
-
-  for (genvar lane = 0; lane < DllLanes; lane++) begin : g_keep
-    for (genvar dw = 0; dw < DllLaneDw; dw++) begin : g_dw
-      assign tl_data[(lane*DllLaneDw+dw)*DllDwW+:DllDwW] =
-          tl_keep[lane][dw] ? in_lane_i[lane].data[dw*DllDwW+:DllDwW] : '0;
     end
   end
 
@@ -328,7 +195,7 @@ module hnt_dll_rx_check
     out_discard = held_discard_q;
     if (beat) begin
       release_lane = held_present_q;
-      if (patch_held) begin
+      if (frame.patch_held) begin
         out_eop[1]     = 1'b1;
         out_eop_dw[1]  = 3'd7;
         out_discard[1] = !accept_raw[0];
@@ -359,12 +226,14 @@ module hnt_dll_rx_check
       held_discard_q <= '0;
       held_pending_q <= 1'b0;
     end else if (beat) begin
-      held_present_q <= tl_present;
-      held_sop_q     <= tl_sop;
-      held_eop_q     <= tl_eop;
-      held_eop_dw_q  <= tl_eop_dw;
+      for (int unsigned lane = 0; lane < DllLanes; lane++) begin
+        held_present_q[lane] <= frame.lane[lane].tl_present;
+        held_sop_q[lane]     <= frame.lane[lane].tl_sop;
+        held_eop_q[lane]     <= frame.lane[lane].tl_eop;
+        held_eop_dw_q[lane]  <= frame.lane[lane].tl_eop_dw;
+      end
       held_discard_q <= tl_discard;
-      held_pending_q <= tl_pending;
+      held_pending_q <= frame.pending;
     end else begin
       held_present_q <= keep_lane;
       held_sop_q     <= held_sop_q & keep_lane;
@@ -376,7 +245,7 @@ module hnt_dll_rx_check
 
   always_ff @(posedge clk) begin
     if (beat) begin
-      held_data_q <= tl_data;
+      held_data_q <= frame_data;
     end
   end
 
@@ -465,24 +334,23 @@ module hnt_dll_rx_check
   end
 
   // RECEIVE SEQUENCE STATE
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nrs_q           <= '0;
-      acknak_seq_q    <= '1;
+      seq_span_q      <= SeqSpanReset;
+      advance_q       <= '0;
       nak_scheduled_q <= 1'b0;
     end else if (link_reset_i) begin
-      nrs_q           <= '0;
-      acknak_seq_q    <= '1;
+      seq_span_q      <= SeqSpanReset;
+      advance_q       <= '0;
       nak_scheduled_q <= 1'b0;
     end else begin
-      nrs_q           <= nrs_next;
-      acknak_seq_q    <= acknak_seq_next;
+      seq_span_q      <= seq_span_next;
+      advance_q       <= advance;
       nak_scheduled_q <= nak_scheduled_next;
     end
   end
 
-  assign acknak_seq_o = acknak_seq_q;
+  assign acknak_seq_o = seq_span_q[0];
 
   // ACK AND NAK SCHEDULE
   // An Ack or Nak sent in this cycle carries the present NEXT_RCV_SEQ - 1, so a
@@ -550,8 +418,8 @@ module hnt_dll_rx_check
   // Accepted TLPs fill slot 0 first
   always_ff @(posedge clk) begin
     if (accepted_any) begin
-      rcvd_q[0] <= accept_raw[0] ? lane_cr[0] : lane_cr[1];
-      rcvd_q[1] <= lane_cr[1];
+      rcvd_q[0] <= accept_raw[0] ? frame.lane[0].credits : frame.lane[1].credits;
+      rcvd_q[1] <= frame.lane[1].credits;
     end
   end
 
@@ -587,8 +455,6 @@ module hnt_dll_rx_check
     end
   end
 
-  lanes_valid_together :
-  assert property (in_valid_i[0] == in_valid_i[1]);
   tl_framing :
   assert property (tl_framing_ok);
   tl_discard_with_end :
@@ -599,9 +465,10 @@ module hnt_dll_rx_check
   close_once :
   assert property (link_reset_i |=> !tl_open_q);
   patch_meets_open_lane :
-  assert property (beat && patch_held |-> held_present_q[1] && held_pending_q);
+  assert property (beat && frame.patch_held |-> held_present_q[1] && held_pending_q);
   open_lane_continues :
-  assert property (beat && held_pending_q && !link_reset_i |-> active[0] && !sop[0]);
+  assert property (beat && held_pending_q && !link_reset_i |-> (frame.lane[0].tl_present ||
+                   frame.patch_held) && !frame.lane[0].tl_sop);
   pending_lane_open :
   assert property (held_pending_q |-> held_present_q[1] && !held_eop_q[1]);
   end_leaves_next_cycle :
@@ -610,15 +477,21 @@ module hnt_dll_rx_check
   assert property ((accept & duplicate) == '0 && (accept & bad_tlp) == '0
                    && (duplicate & bad_tlp) == '0);
   outcome_at_end :
-  assert property (((accept | duplicate | bad_tlp) & ~tlp_end) == '0);
+  assert property (((accept | duplicate | bad_tlp) & ~{frame.lane[1].tlp_end,
+                                                       frame.lane[0].tlp_end}) == '0);
+  advance_bounded :
+  assert property (advance_q != 2'd3);
   ack_sent_when_due :
   assert property (ack_sent_i |-> ack_due_o);
   nak_sent_when_due :
   assert property (nak_sent_i |-> nak_due_o);
   not_both_sent :
   assert property (!(ack_sent_i && nak_sent_i));
-  acknak_seq_tracks :
-  assert property (acknak_seq_q == nrs_q - hnt_dll_seq_t'(1));
+  seq_span_consecutive :
+  assert property ((seq_span_q[1] == seq_span_q[0] + hnt_dll_seq_t'(1)) &&
+                   (seq_span_q[2] == seq_span_q[0] + hnt_dll_seq_t'(2)) &&
+                   (seq_span_q[3] == seq_span_q[0] + hnt_dll_seq_t'(3)) &&
+                   (seq_span_q[4] == seq_span_q[0] + hnt_dll_seq_t'(4)));
   one_nak_per_beat :
   assert property ($onehot0(nak_new));
   nak_due_while_scheduled :

@@ -14,6 +14,30 @@ module hnt_dll_rx_dllp
     output logic                                   err_bad_dllp_o
 );
 
+  // CRC MATRIX
+  // The CRC16 is affine in the DLLP body: each CRC bit is the parity of a fixed
+  // set of body bits, inverted or not. The sets are taken from the package's
+  // bit-serial function at elaboration, so each check bit is one balanced
+  // parity tree over those body bits and the received CRC bit.
+  typedef logic [15:0][DllDwW-1:0] crc_rows_t;
+
+  function automatic crc_rows_t crc_rows();
+    crc_rows_t rows;
+    logic [15:0] base;
+    logic [15:0] response;
+    base = dllp_crc16('0);
+    for (int unsigned column = 0; column < DllDwW; column++) begin
+      response = dllp_crc16(DllDwW'(1) << column) ^ base;
+      for (int unsigned row = 0; row < 16; row++) begin
+        rows[row][column] = response[row];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam crc_rows_t CrcRows = crc_rows();
+  localparam logic [15:0] CrcBase = dllp_crc16('0);
+
   // SLOT DECODE
   logic          [DllDllpSlots-1:0] crc_good;
   logic          [DllDllpSlots-1:0] known;
@@ -28,15 +52,19 @@ module hnt_dll_rx_dllp
     logic [ 7:0] byte3;
     logic        fc_kind;  // InitFC1, InitFC2 or UpdateFC pattern
     logic        fc_vc0;  // FC type P, NP or Cpl on VC0
-    logic [15:0] crc_expected;
+    logic [15:0] crc_mismatch;
 
     assign type_byte = phy_dllp_data_i[index][7:0];
     assign byte1 = phy_dllp_data_i[index][15:8];
     assign byte2 = phy_dllp_data_i[index][23:16];
     assign byte3 = phy_dllp_data_i[index][31:24];
 
-    assign crc_expected = dllp_crc16(phy_dllp_data_i[index]);
-    assign crc_good[index] = (crc_expected == phy_dllp_crc_i[index]);
+    for (genvar row = 0; row < 16; row++) begin : g_row
+      assign crc_mismatch[row] = ^{phy_dllp_data_i[index] & CrcRows[row],
+                                   phy_dllp_crc_i[index][row], CrcBase[row]};
+    end
+
+    assign crc_good[index] = (crc_mismatch == '0);
 
     // Bit 3 set or an FC type of 11b are reserved or MR-IOV encodings.
     assign fc_kind = ({type_byte[7:6], 2'b00} == DllpInitFc1) ||

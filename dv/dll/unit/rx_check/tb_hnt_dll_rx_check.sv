@@ -2,9 +2,10 @@
 module tb_hnt_dll_rx_check;
   import hnt_dll_pkg::*;
 
-  // Cycles from a TLP end at the unit input to the receive state and events it
-  // changes, and the most a TL end beat may follow that input beat.
-  localparam int StateLatency = 1;
+  // A TLP end at the unit input is decided in the next cycle (the framing
+  // stage lies between), and its state and events show one cycle later. A TL
+  // end beat may follow the input beat by the specification's 8 cycles less
+  // the LCRC unit's latency.
   localparam int MaxTlEndDelay = 8 - LcrcLatency;
   localparam int LaneDw = DllLaneDw;
   localparam int MaxCycles = 2000000;
@@ -240,21 +241,23 @@ module tb_hnt_dll_rx_check;
 
   // MODEL STATE
   // The receive state seen at the outputs in the present cycle.
-  logic        [11:0] m_nrs;
-  bit                 m_nak_scheduled;
-  bit                 m_pending;
-  int unsigned        m_timer;
-  bit                 m_ack_due;
-  bit                 m_nak_due;
-  bit                 m_accepted;
-  bit                 m_bad_tlp;
-  tlp_c               m_rcvd                                                [$];
-  logic        [11:0] m_nrs_work;  // state between the two ends of one beat
-  bit                 m_nak_work;
-  bit                 m_nak_waiting;  // a Nak due and not yet sent
-  bit                 m_nak_replaced;
+  logic [11:0] m_nrs;
+  bit m_nak_scheduled;
+  bit m_pending;
+  int unsigned m_timer;
+  bit m_ack_due;
+  bit m_nak_due;
+  bit m_accepted;
+  bit m_bad_tlp;
+  tlp_c m_rcvd[$];
+  logic [11:0] m_nrs_work;  // state between the two ends of one beat
+  bit m_nak_work;
+  bit m_nak_waiting;  // a Nak due and not yet sent
+  bit m_nak_replaced;
+  tlp_c ends_waiting[$];  // decided next cycle
 
   task automatic model_reset();
+    ends_waiting    = {};
     m_nrs           = '0;
     m_nak_scheduled = 1'b0;
     m_pending       = 1'b0;
@@ -393,7 +396,8 @@ module tb_hnt_dll_rx_check;
 
     check_tl();
 
-    // Next state from this cycle's inputs
+    // Ends that entered in the last cycle are decided now, against the Ack and
+    // Nak sent in this cycle, unless the link resets now.
     m_nrs_work     = m_nrs;
     m_nak_work     = m_nak_scheduled;
     m_nak_waiting  = m_nak_due && !nak_sent;
@@ -402,6 +406,28 @@ module tb_hnt_dll_rx_check;
     any_dup        = 1'b0;
     any_bad        = 1'b0;
     ends           = 0;
+    if (rst_n && !link_reset) begin
+      foreach (ends_waiting[index]) begin
+        tlp_c tlp;
+        bit   accepted;
+        bit   dup;
+        bit   bad;
+        bit   nak;
+        tlp = ends_waiting[index];
+        if (tlp.killed) continue;
+        decide(tlp, accepted, dup, bad, nak);
+        tlp.decided  = 1'b1;
+        tlp.accepted = accepted;
+        any_accept |= accepted;
+        any_dup |= dup;
+        any_bad |= bad;
+        if (accepted) accepted_now.push_back(tlp);
+        ends++;
+      end
+    end
+    ends_waiting = {};
+
+    // Lanes entering in this cycle
     if (driven_valid) begin
       for (int lane = 0; lane < DllLanes; lane++) begin
         lane_c item;
@@ -420,19 +446,8 @@ module tb_hnt_dll_rx_check;
             n_lcrc_lane++;
             if (lane == 0) n_lcrc_next_beat++;
           end
-          if (item.tlp.live && !item.tlp.killed && !link_reset) begin
-            bit accepted;
-            bit dup;
-            bit bad;
-            bit nak;
-            decide(item.tlp, accepted, dup, bad, nak);
-            item.tlp.decided  = 1'b1;
-            item.tlp.accepted = accepted;
-            any_accept |= accepted;
-            any_dup |= dup;
-            any_bad |= bad;
-            if (accepted) accepted_now.push_back(item.tlp);
-            ends++;
+          if (item.tlp.live && !item.tlp.killed && !link_reset && rst_n) begin
+            ends_waiting.push_back(item.tlp);
           end
         end
       end
@@ -573,26 +588,19 @@ module tb_hnt_dll_rx_check;
   endtask
 
   // DRIVER
-  // NEXT_RCV_SEQ expected when a start is driven in this lane, with the
-  // outcome of a TLP ending in lane 0 of the same beat
-  function automatic logic [11:0] expected_seq(int lane);
-    logic [11:0] expected;
-    expected = m_nrs;
-    if (lane == 1 && !driven[0].idle && driven[0].eop) begin
-      tlp_c first;
-      first = driven[0].tlp;
-      if ((first.live || (driven[0].sop && start_live(
-              cycle
-          ))) && !first.killed && !first.phy_bad && !first.crc_bad && first.tl_len != 0 &&
-              first.seq == m_nrs) begin
-        expected++;
-      end
+  // NEXT_RCV_SEQ expected when the TLP being driven ends, predicted at drive
+  // time from the TLPs driven before it
+  logic [11:0] pred_nrs;
+
+  function automatic void predict_end(tlp_c tlp, bit sop_now);
+    if ((tlp.live || (sop_now && start_live(
+            cycle
+        ))) && !tlp.killed && !tlp.phy_bad && !tlp.crc_bad && tlp.tl_len != 0 &&
+            tlp.seq == pred_nrs) begin
+      pred_nrs++;
     end
-    return expected;
   endfunction
 
-  // Each input is assigned once per call, whole, so every simulator updates
-  // the lanes together.
   task automatic drive_lanes(bit no_new);
     bit                              idle_beat;
     hnt_dll_rx_lane_t [DllLanes-1:0] lanes;
@@ -625,13 +633,14 @@ module tb_hnt_dll_rx_check;
           value.sop  = item.sop;
           value.eop  = item.eop;
           if (item.sop) begin
-            item.tlp.seq = expected_seq(lane) + 12'(item.tlp.seq_offset);
+            item.tlp.seq = pred_nrs + 12'(item.tlp.seq_offset);
             value.seq = item.tlp.seq;
           end
           if (item.eop) begin
             value.eop_dw = item.eop_dw;
             value.bad = item.tlp.phy_bad;
             crc_ok[lane] = item.tlp.phy_bad ? 1'($urandom) : !item.tlp.crc_bad;
+            predict_end(item.tlp, item.sop);
           end
         end else begin
           value.data = item.data;
@@ -680,6 +689,7 @@ module tb_hnt_dll_rx_check;
       tail[tail.size()-1].tlp.phy_bad = 1'b1;
       foreach (tail[index]) lane_queue.push_back(tail[index]);
     end
+    pred_nrs = '0;
   endtask
 
   // ACK AND NAK SENDER
@@ -719,6 +729,7 @@ module tb_hnt_dll_rx_check;
     n_delivered = 0;
     max_delay = 0;
     next_id = 0;
+    pred_nrs = '0;
     if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 40000;
     if (!$value$plusargs("idle_pct=%d", idle_pct)) idle_pct = 20;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 30;
