@@ -437,21 +437,24 @@ module hnt_dll_fc
   end
 
   // UPDATE REQUEST FROM THE TL
-  // fc_alloc is taken in the cycle of the acknowledge. In DL_Active a type
-  // whose taken values differ from the last ones sent is pending, and it is
-  // required when, before this change, the partner had no header credit or
-  // less than one Max_Payload_Size of data credit of that type.
+  // A request is acknowledged in the next cycle, and fc_alloc is read in the
+  // request cycle and again in the acknowledge cycle. Reading it a cycle early
+  // lets a required UpdateFC reach the mux in the acknowledge cycle, ahead of
+  // a TLP chosen then. Every FC DLLP carries fc_alloc as it is when formed, so
+  // it is never older than the values taken, and a change after it is sent
+  // again. A change is required when the partner had no header credit or less
+  // than one Max_Payload_Size of data credit of that type before it.
   logic              ack_q;
-  hdr_t  [Types-1:0] alloc_hdr_q;  // last taken
-  data_t [Types-1:0] alloc_data_q;
-  hdr_t  [Types-1:0] sent_hdr_q;  // last sent
+  logic              sample;  // fc_alloc is read in this cycle
+  hdr_t  [Types-1:0] sent_hdr_q;  // last formed
   data_t [Types-1:0] sent_data_q;
   logic  [Types-1:0] own_hdr_inf_q;
   logic  [Types-1:0] own_data_inf_q;
+  logic  [Types-1:0] changed_q;  // read values not yet sent
   logic  [Types-1:0] required_q;
   logic  [Types-1:0] force_q;  // FC update timer expired
+  logic  [Types-1:0] changed_now;
   logic  [Types-1:0] required_now;
-  logic  [Types-1:0] ack_newer;  // the acknowledge brings values beyond those taken before
   logic  [Types-1:0] pending;
   logic  [Types-1:0] finite;
   logic              in_active;
@@ -459,25 +462,21 @@ module hnt_dll_fc
 
   assign in_active   = (state_i == DlActive);
   assign mps_credits = (cfg_i.mps > 3'd5) ? data_t'(256) : data_t'(8) << cfg_i.mps;
+  assign sample      = fc_update_req_i || ack_q;
 
   always_comb begin
     for (int unsigned t = 0; t < Types; t++) begin
-      hdr_t  new_hdr;
-      data_t new_data;
       hdr_t  hdr_avail;
       data_t data_avail;
-      new_hdr = alloc_hdr[t];
-      new_data = alloc_data[t];
       hdr_avail = sent_hdr_q[t] - rcvd_hdr_q[t];
       data_avail = sent_data_q[t] - rcvd_data_q[t];
-      required_now[t] = ack_q && in_active
-                        && ((new_hdr != sent_hdr_q[t]) || (new_data != sent_data_q[t]))
+      changed_now[t] = sample
+                       && ((alloc_hdr[t] != sent_hdr_q[t]) || (alloc_data[t] != sent_data_q[t]));
+      required_now[t] = in_active && changed_now[t]
                         && ((!own_hdr_inf_q[t] && (hdr_avail == '0))
                             || (!own_data_inf_q[t] && (data_avail < mps_credits)));
-      ack_newer[t] = (new_hdr != alloc_hdr_q[t]) || (new_data != alloc_data_q[t]);
       finite[t] = !(own_hdr_inf_q[t] && own_data_inf_q[t]);
-      pending[t] = in_active && (force_q[t] || (alloc_hdr_q[t] != sent_hdr_q[t])
-                                 || (alloc_data_q[t] != sent_data_q[t]));
+      pending[t] = in_active && (force_q[t] || changed_q[t] || changed_now[t]);
     end
   end
 
@@ -492,9 +491,9 @@ module hnt_dll_fc
   assign fc_update_ack_o = ack_q;
 
   // FC DLLP OUTPUT
-  // One DLLP is held until the transmit mux takes it. A held UpdateFC turns
-  // urgent once any required one is pending behind it, so a required update
-  // never waits behind an ordinary one.
+  // One DLLP is held until the transmit mux takes it. Required types are
+  // formed first, and a held UpdateFC turns urgent once a required one is
+  // pending, so a required update waits behind one DLLP at most.
   logic           [ Types-1:0]             init_pend_q;
   logic           [TimerW-1:0]             init_timer_q;
   hnt_dll_state_e                          state_last_q;
@@ -511,35 +510,28 @@ module hnt_dll_fc
   logic                                    load_upd;
   logic           [ Types-1:0]             load_type;  // one-hot
   logic           [DllDwW-1:0]             body_d;
+  logic           [ Types-1:0]             urgent_types;
+  logic                                    any_required;
 
   // UPDATE ROUNDS
   // The types pending when a round starts are sent in the order P, NP, Cpl
   // before any type goes again, so steady updates of one type never hold
-  // back another. A required type that has not yet gone in the round joins it.
+  // back another.
   logic           [ Types-1:0]             round_q;  // still to send in this round
-  logic           [ Types-1:0]             served_q;  // sent in this round
   logic           [ Types-1:0]             round_now;
-  logic           [ Types-1:0]             served_now;
 
-  always_comb begin
-    if (round_q == '0) begin
-      round_now  = pending;
-      served_now = '0;
-    end else begin
-      round_now  = (round_q | (required_q & ~served_q)) & pending;
-      served_now = served_q;
-    end
-  end
+  assign round_now = ((round_q & pending) != '0) ? (round_q & pending) : pending;
 
-  assign init_state = (state_i == DlInit1) || (state_i == DlInit2);
-  assign init_enter = init_state && (state_i != state_last_q);
-  assign init_fire  = init_state && (init_timer_q >= cfg_i.initfc_limit);
+  assign any_required = (required_q | required_now) != '0;
+  assign urgent_types = (required_q | required_now) & pending;
+
+  assign init_state   = (state_i == DlInit1) || (state_i == DlInit2);
+  assign init_enter   = init_state && (state_i != state_last_q);
+  assign init_fire    = init_state && (init_timer_q >= cfg_i.initfc_limit);
 
   always_comb begin
     logic        [Types-1:0] candidates;
     int unsigned             pick;
-    hdr_t                    hdr;
-    data_t                   data;
     logic        [      1:0] kind_bits;
     load       = !out_valid_q || fc_dllp_taken_i;
     candidates = '0;
@@ -549,8 +541,8 @@ module hnt_dll_fc
       candidates = init_pend_q;
       load_init  = load && (init_pend_q != '0);
     end else if (in_active) begin
-      candidates = round_now;
-      load_upd   = load && (round_now != '0);
+      candidates = (urgent_types != '0) ? urgent_types : round_now;
+      load_upd   = load && (pending != '0);
     end
     pick = 0;
     for (int t = Types - 1; t >= 0; t--) begin
@@ -562,8 +554,6 @@ module hnt_dll_fc
     if (load_init || load_upd) begin
       load_type[pick] = 1'b1;
     end
-    hdr  = load_init ? alloc_hdr[pick] : alloc_hdr_q[pick];
-    data = load_init ? alloc_data[pick] : alloc_data_q[pick];
     if (!load_init) begin
       kind_bits = DllpUpdateFc[3:2];
     end else if (state_i == DlInit1) begin
@@ -571,10 +561,12 @@ module hnt_dll_fc
     end else begin
       kind_bits = DllpInitFc2[3:2];
     end
-    body_d[7:0]   = {kind_bits, 2'(pick), 4'b0000};
-    body_d[15:8]  = {scaled_fc_i ? Scale1 : ScaleNone, hdr[7:2]};
-    body_d[23:16] = {hdr[1:0], scaled_fc_i ? Scale1 : ScaleNone, data[11:8]};
-    body_d[31:24] = data[7:0];
+    body_d[7:0] = {kind_bits, 2'(pick), 4'b0000};
+    body_d[15:8] = {scaled_fc_i ? Scale1 : ScaleNone, alloc_hdr[pick][7:2]};
+    body_d[23:16] = {
+      alloc_hdr[pick][1:0], scaled_fc_i ? Scale1 : ScaleNone, alloc_data[pick][11:8]
+    };
+    body_d[31:24] = alloc_data[pick][7:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -583,35 +575,31 @@ module hnt_dll_fc
       init_pend_q    <= '0;
       init_timer_q   <= '0;
       upd_timer_q    <= '0;
-      alloc_hdr_q    <= '0;
-      alloc_data_q   <= '0;
       sent_hdr_q     <= '0;
       sent_data_q    <= '0;
       own_hdr_inf_q  <= '0;
       own_data_inf_q <= '0;
+      changed_q      <= '0;
       required_q     <= '0;
       force_q        <= '0;
       out_valid_q    <= 1'b0;
       out_urgent_q   <= 1'b0;
       round_q        <= '0;
-      served_q       <= '0;
     end else if (link_reset_i) begin
       state_last_q   <= DlInactive;
       init_pend_q    <= '0;
       init_timer_q   <= '0;
       upd_timer_q    <= '0;
-      alloc_hdr_q    <= '0;
-      alloc_data_q   <= '0;
       sent_hdr_q     <= '0;
       sent_data_q    <= '0;
       own_hdr_inf_q  <= '0;
       own_data_inf_q <= '0;
+      changed_q      <= '0;
       required_q     <= '0;
       force_q        <= '0;
       out_valid_q    <= 1'b0;
       out_urgent_q   <= 1'b0;
       round_q        <= '0;
-      served_q       <= '0;
     end else begin
       state_last_q <= state_i;
 
@@ -630,50 +618,44 @@ module hnt_dll_fc
         end
       end
 
-      // Values taken from the TL and sent
+      // Values sent, and changes and requirements still owed. A DLLP formed
+      // now carries every change read so far.
       for (int unsigned t = 0; t < Types; t++) begin
-        if (ack_q) begin
-          alloc_hdr_q[t]  <= alloc_hdr[t];
-          alloc_data_q[t] <= alloc_data[t];
-        end
         if (load_type[t]) begin
-          sent_hdr_q[t]  <= load_init ? alloc_hdr[t] : alloc_hdr_q[t];
-          sent_data_q[t] <= load_init ? alloc_data[t] : alloc_data_q[t];
+          sent_hdr_q[t]  <= alloc_hdr[t];
+          sent_data_q[t] <= alloc_data[t];
+          changed_q[t]   <= 1'b0;
+          required_q[t]  <= 1'b0;
+        end else begin
+          changed_q[t]  <= changed_q[t] || changed_now[t];
+          required_q[t] <= in_active && (required_q[t] || required_now[t]);
         end
         if (load_init && load_type[t]) begin
-          alloc_hdr_q[t]    <= alloc_hdr[t];
-          alloc_data_q[t]   <= alloc_data[t];
           own_hdr_inf_q[t]  <= (alloc_hdr[t] == '0);
           own_data_inf_q[t] <= (alloc_data[t] == '0);
         end
       end
 
-      // UpdateFC requests and the update timers
+      // Update timers
       for (int unsigned t = 0; t < Types; t++) begin
-        if (load_upd && load_type[t]) begin
-          required_q[t]  <= required_now[t] && ack_newer[t];
-          force_q[t]     <= 1'b0;
+        if (!in_active || !finite[t]) begin
           upd_timer_q[t] <= '0;
+          force_q[t]     <= 1'b0;
+        end else if (load_upd && load_type[t]) begin
+          upd_timer_q[t] <= TimerW'(1);
+          force_q[t]     <= 1'b0;
+        end else if (upd_timer_q[t] >= cfg_i.fc_update_limit) begin
+          upd_timer_q[t] <= TimerW'(1);
+          force_q[t]     <= 1'b1;
         end else begin
-          required_q[t] <= in_active && (required_q[t] || required_now[t]);
-          if (!in_active || !finite[t]) begin
-            upd_timer_q[t] <= '0;
-            force_q[t]     <= 1'b0;
-          end else if (upd_timer_q[t] >= cfg_i.fc_update_limit) begin
-            upd_timer_q[t] <= '0;
-            force_q[t]     <= 1'b1;
-          end else begin
-            upd_timer_q[t] <= upd_timer_q[t] + 1'b1;
-          end
+          upd_timer_q[t] <= upd_timer_q[t] + 1'b1;
         end
       end
 
       if (!in_active) begin
-        round_q  <= '0;
-        served_q <= '0;
+        round_q <= '0;
       end else if (load_upd) begin
-        round_q  <= round_now & ~load_type;
-        served_q <= served_now | load_type;
+        round_q <= round_now & ~load_type;
       end else begin
         round_q <= round_q & pending;
       end
@@ -681,12 +663,12 @@ module hnt_dll_fc
       // Output register
       if (load_init || load_upd) begin
         out_valid_q  <= 1'b1;
-        out_urgent_q <= load_init || ((required_q | required_now) != '0);
+        out_urgent_q <= load_init || any_required;
       end else begin
         if (fc_dllp_taken_i) begin
           out_valid_q <= 1'b0;
         end
-        out_urgent_q <= out_urgent_q || (required_q != '0) || (required_now != '0);
+        out_urgent_q <= out_urgent_q || any_required;
       end
     end
   end

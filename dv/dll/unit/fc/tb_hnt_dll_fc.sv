@@ -147,10 +147,8 @@ module tb_hnt_dll_fc;
   bit own_inf_d[Types];
   int required_at[Types];  // first acknowledge of a required update still owed, or -1
   int required_last[Types];  // last such acknowledge
-  int required_first_h[Types];  // values taken at those acknowledges
-  int required_first_d[Types];
-  int required_last_h[Types];
-  int required_last_d[Types];
+  int fast_due = -1;  // cycle in which a required UpdateFC must be formed
+  bit [Types-1:0] fast_types;
   int last_form[Types];
   int init_seen_at[Types];
   int take_wait = 0;
@@ -407,33 +405,40 @@ module tb_hnt_dll_fc;
     end
     if (!fc_dllp_valid && fc_dllp_taken) fail("fc_dllp_taken without valid");
 
-    // Acknowledge: required updates judged against the last formed values
+    // fc_alloc read at a request or an acknowledge: a change is required when
+    // the partner had no header credit or less than one MPS of data credit of
+    // the type, counted from the last formed values. When the output register
+    // is free, a required type must be formed in the next cycle.
     hist_taken[now] = hist_taken[prev];
-    if (fc_update_ack) begin
-      hist_taken[now] = fc_alloc;
-      if (state == DlActive) begin
-        int mps_cr;
-        mps_cr = 8 << cfg.mps;
-        for (int t = 0; t < Types; t++) begin
-          bit changed;
-          bit hdr_out;
-          bit data_low;
-          changed  = (cnt_h(fc_alloc, t) != sent_h[t]) || (cnt_d(fc_alloc, t) != sent_d[t]);
-          hdr_out  = !own_inf_h[t] && (((sent_h[t] - sent_rx_h[t]) & mask(FcHdrW)) == 0);
-          data_low = !own_inf_d[t] && (((sent_d[t] - sent_rx_d[t]) & mask(FcDataW)) < mps_cr);
-          if (changed && (hdr_out || data_low)) begin
-            if (required_at[t] < 0) begin
-              required_at[t]      = cyc;
-              required_first_h[t] = cnt_h(fc_alloc, t);
-              required_first_d[t] = cnt_d(fc_alloc, t);
-            end
-            required_last[t]   = cyc;
-            required_last_h[t] = cnt_h(fc_alloc, t);
-            required_last_d[t] = cnt_d(fc_alloc, t);
-            required_seen++;
-          end
+    if (fc_update_ack) hist_taken[now] = fc_alloc;
+    if (fast_due == cyc) begin
+      fail("required UpdateFC not formed in the cycle after the request");
+    end
+    fast_due = -1;
+    if ((fc_update_req || fc_update_ack) && state == DlActive) begin
+      int mps_cr;
+      bit any_now;
+      mps_cr = 8 << cfg.mps;
+      any_now = 1'b0;
+      fast_types = '0;
+      for (int t = 0; t < Types; t++) begin
+        bit changed;
+        bit hdr_out;
+        bit data_low;
+        changed  = (cnt_h(fc_alloc, t) != sent_h[t]) || (cnt_d(fc_alloc, t) != sent_d[t]);
+        hdr_out  = !own_inf_h[t] && (((sent_h[t] - sent_rx_h[t]) & mask(FcHdrW)) == 0);
+        data_low = !own_inf_d[t] && (((sent_d[t] - sent_rx_d[t]) & mask(FcDataW)) < mps_cr);
+        if (changed && (hdr_out || data_low)) begin
+          if (required_at[t] < 0) required_at[t] = cyc;
+          required_last[t] = cyc;
+          required_seen++;
+          any_now = 1'b1;
         end
       end
+      for (int t = 0; t < Types; t++) begin
+        if (required_at[t] >= 0) fast_types[t] = 1'b1;
+      end
+      if (any_now && (!fc_dllp_valid || fc_dllp_taken)) fast_due = cyc + 1;
     end
     for (int t = 0; t < Types; t++) begin
       if (required_at[t] >= 0 && cyc - required_at[t] > RequiredBound) begin
@@ -513,17 +518,17 @@ module tb_hnt_dll_fc;
     end else if (form_state == DlActive) begin
       bit any_required;
       if (kind != DllpUpdateFc[3:2]) fail($sformatf("DLLP kind %b formed in DL_Active", kind));
-      if (h != cnt_h(hist_taken[prev2], t) || d != cnt_d(hist_taken[prev2], t)) begin
+      if (h != cnt_h(hist_alloc[prev], t) || d != cnt_d(hist_alloc[prev], t)) begin
         fail($sformatf(
-             "UpdateFC type %0d carries %0d/%0d, last taken %0d/%0d",
+             "UpdateFC type %0d carries %0d/%0d, fc_alloc was %0d/%0d",
              t,
              h,
              d,
              cnt_h(
-                 hist_taken[prev2], t
+                 hist_alloc[prev], t
              ),
              cnt_d(
-                 hist_taken[prev2], t
+                 hist_alloc[prev], t
              )
              ));
       end
@@ -536,15 +541,17 @@ module tb_hnt_dll_fc;
         fail($sformatf("UpdateFC urgent %0b, required pending %0b", fc_dllp_urgent, any_required));
       end
       if (fc_dllp_urgent) urgent_seen++;
-      // A required update is met by an UpdateFC carrying the values of its acknowledge
-      if (required_at[t] >= 0 && (required_last[t] <= cyc - 2
-                                  || (h == required_last_h[t] && d == required_last_d[t]))) begin
+      // An UpdateFC carries fc_alloc of the cycle it was formed in, which meets
+      // every required change read up to then
+      if (fast_due == cyc) begin
+        if (!fast_types[t])
+          fail($sformatf("UpdateFC of type %0d formed ahead of a required one", t));
+        fast_due = -1;
+      end
+      if (required_at[t] >= 0 && required_last[t] <= cyc - 1) begin
         required_at[t] = -1;
-      end else if (required_at[t] >= 0 && (required_at[t] <= cyc - 2
-                                         || (h == required_first_h[t] && d == required_first_d[t]))) begin
-        required_at[t]      = required_last[t];
-        required_first_h[t] = required_last_h[t];
-        required_first_d[t] = required_last_d[t];
+      end else if (required_at[t] >= 0 && required_at[t] <= cyc - 1) begin
+        required_at[t] = required_last[t];
       end
       if (last_form[t] >= 0 && cyc - last_form[t] > cfg.fc_update_limit + 3 * SlowTake + 8) begin
         fail($sformatf("UpdateFC of type %0d after %0d cycles", t, cyc - last_form[t]));
