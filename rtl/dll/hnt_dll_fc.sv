@@ -443,11 +443,14 @@ module hnt_dll_fc
   // a TLP chosen then. Every FC DLLP carries fc_alloc as it is when formed, so
   // it is never older than the values taken, and a change after it is sent
   // again. A change is required when the partner had no header credit or less
-  // than one Max_Payload_Size of data credit of that type before it.
+  // than one Max_Payload_Size of data credit of that type before it, counted
+  // from the values last taken by the mux.
   logic              ack_q;
   logic              sample;  // fc_alloc is read in this cycle
   hdr_t  [Types-1:0] sent_hdr_q;  // last formed
   data_t [Types-1:0] sent_data_q;
+  hdr_t  [Types-1:0] wire_hdr_q;  // last taken by the mux
+  data_t [Types-1:0] wire_data_q;
   logic  [Types-1:0] own_hdr_inf_q;
   logic  [Types-1:0] own_data_inf_q;
   logic  [Types-1:0] changed_q;  // read values not yet sent
@@ -468,8 +471,8 @@ module hnt_dll_fc
     for (int unsigned t = 0; t < Types; t++) begin
       hdr_t  hdr_avail;
       data_t data_avail;
-      hdr_avail = sent_hdr_q[t] - rcvd_hdr_q[t];
-      data_avail = sent_data_q[t] - rcvd_data_q[t];
+      hdr_avail = wire_hdr_q[t] - rcvd_hdr_q[t];
+      data_avail = wire_data_q[t] - rcvd_data_q[t];
       changed_now[t] = sample
                        && ((alloc_hdr[t] != sent_hdr_q[t]) || (alloc_data[t] != sent_data_q[t]));
       required_now[t] = in_active && changed_now[t]
@@ -492,8 +495,9 @@ module hnt_dll_fc
 
   // FC DLLP OUTPUT
   // One DLLP is held until the transmit mux takes it. Required types are
-  // formed first, and a held UpdateFC turns urgent once a required one is
-  // pending, so a required update waits behind one DLLP at most.
+  // formed first. An ordinary UpdateFC that is still held when a required one
+  // arrives is replaced by it and owed again, so a required update never waits
+  // behind an ordinary one. An urgent DLLP is never replaced.
   logic           [ Types-1:0]             init_pend_q;
   logic           [TimerW-1:0]             init_timer_q;
   hnt_dll_state_e                          state_last_q;
@@ -505,6 +509,8 @@ module hnt_dll_fc
   logic                                    out_valid_q;
   logic           [DllDwW-1:0]             out_body_q;
   logic                                    out_urgent_q;
+  logic           [       1:0]             held_type_q;
+  logic                                    replace;
   logic                                    load;
   logic                                    load_init;
   logic                                    load_upd;
@@ -533,10 +539,11 @@ module hnt_dll_fc
     logic        [Types-1:0] candidates;
     int unsigned             pick;
     logic        [      1:0] kind_bits;
-    load       = !out_valid_q || fc_dllp_taken_i;
+    replace = out_valid_q && !fc_dllp_taken_i && !out_urgent_q && in_active && (urgent_types != '0);
+    load = !out_valid_q || fc_dllp_taken_i || replace;
     candidates = '0;
-    load_init  = 1'b0;
-    load_upd   = 1'b0;
+    load_init = 1'b0;
+    load_upd = 1'b0;
     if (init_state && !init_enter) begin
       candidates = init_pend_q;
       load_init  = load && (init_pend_q != '0);
@@ -577,6 +584,8 @@ module hnt_dll_fc
       upd_timer_q    <= '0;
       sent_hdr_q     <= '0;
       sent_data_q    <= '0;
+      wire_hdr_q     <= '0;
+      wire_data_q    <= '0;
       own_hdr_inf_q  <= '0;
       own_data_inf_q <= '0;
       changed_q      <= '0;
@@ -592,6 +601,8 @@ module hnt_dll_fc
       upd_timer_q    <= '0;
       sent_hdr_q     <= '0;
       sent_data_q    <= '0;
+      wire_hdr_q     <= '0;
+      wire_data_q    <= '0;
       own_hdr_inf_q  <= '0;
       own_data_inf_q <= '0;
       changed_q      <= '0;
@@ -621,11 +632,20 @@ module hnt_dll_fc
       // Values sent, and changes and requirements still owed. A DLLP formed
       // now carries every change read so far.
       for (int unsigned t = 0; t < Types; t++) begin
+        if (fc_dllp_taken_i && (held_type_q == 2'(t))) begin
+          wire_hdr_q[t]  <= {out_body_q[13:8], out_body_q[23:22]};
+          wire_data_q[t] <= {out_body_q[19:16], out_body_q[31:24]};
+        end
         if (load_type[t]) begin
           sent_hdr_q[t]  <= alloc_hdr[t];
           sent_data_q[t] <= alloc_data[t];
           changed_q[t]   <= 1'b0;
           required_q[t]  <= 1'b0;
+        end else if (replace && (held_type_q == 2'(t))) begin
+          sent_hdr_q[t]  <= wire_hdr_q[t];
+          sent_data_q[t] <= wire_data_q[t];
+          changed_q[t]   <= 1'b1;
+          required_q[t]  <= required_q[t] || required_now[t];
         end else begin
           changed_q[t]  <= changed_q[t] || changed_now[t];
           required_q[t] <= in_active && (required_q[t] || required_now[t]);
@@ -664,18 +684,16 @@ module hnt_dll_fc
       if (load_init || load_upd) begin
         out_valid_q  <= 1'b1;
         out_urgent_q <= load_init || any_required;
-      end else begin
-        if (fc_dllp_taken_i) begin
-          out_valid_q <= 1'b0;
-        end
-        out_urgent_q <= out_urgent_q || any_required;
+      end else if (fc_dllp_taken_i) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (load_init || load_upd) begin
-      out_body_q <= body_d;
+      out_body_q  <= body_d;
+      held_type_q <= body_d[5:4];
     end
   end
 
@@ -687,30 +705,44 @@ module hnt_dll_fc
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); dllp_held :
+
+  dllp_held :
   assert property (disable iff (!rst_n || link_reset_i)
-    fc_dllp_valid_o && !fc_dllp_taken_i |=> fc_dllp_valid_o && $stable(
+    fc_dllp_valid_o && !fc_dllp_taken_i |=> fc_dllp_valid_o);
+  urgent_dllp_held :
+  assert property (disable iff (!rst_n || link_reset_i)
+    fc_dllp_valid_o && fc_dllp_urgent_o && !fc_dllp_taken_i
+    |=> fc_dllp_urgent_o && $stable(
       fc_dllp_body_o
   ));
-  urgent_kept :
+  replaced_by_urgent :
   assert property (disable iff (!rst_n || link_reset_i)
-    fc_dllp_valid_o && fc_dllp_urgent_o && !fc_dllp_taken_i |=> fc_dllp_urgent_o);
+    fc_dllp_valid_o && !fc_dllp_taken_i ##1 $changed(
+      fc_dllp_body_o
+  ) |-> fc_dllp_urgent_o);
   taken_when_valid :
-  assert property (fc_dllp_taken_i |-> fc_dllp_valid_o);
+  assert property (disable iff (!rst_n) fc_dllp_taken_i |-> fc_dllp_valid_o);
   ack_answers_request :
-  assert property (fc_update_ack_o |-> $past(fc_update_req_i) && !$past(fc_update_ack_o));
+  assert property (disable iff (!rst_n) fc_update_ack_o |-> $past(
+      fc_update_req_i
+  ) && !$past(
+      fc_update_ack_o
+  ));
   strobe_only_up :
-  assert property (fc_limit_valid_o |-> link_up_state);
+  assert property (disable iff (!rst_n) fc_limit_valid_o |-> link_up_state);
   first_strobe_with_up :
-  assert property (init1_state && fi1_done_o ##1 link_up_state |-> fc_limit_valid_o);
+  assert property (disable iff (!rst_n)
+    init1_state && fi1_done_o ##1 link_up_state |-> fc_limit_valid_o);
   fi1_done_all_types :
-  assert property (fi1_done_o |-> recorded_q == '1);
+  assert property (disable iff (!rst_n) fi1_done_o |-> recorded_q == '1);
   consumed_types_valid :
-  assert property ((!cons_valid_i[0] || cons_i[0].fc_type != hnt_dll_fc_type_e'(2'd3))
-                   && (!cons_valid_i[1] || cons_i[1].fc_type != hnt_dll_fc_type_e'(2'd3)));
+  assert property (disable iff (!rst_n)
+    (!cons_valid_i[0] || cons_i[0].fc_type != hnt_dll_fc_type_e'(2'd3))
+    && (!cons_valid_i[1] || cons_i[1].fc_type != hnt_dll_fc_type_e'(2'd3)));
   received_types_valid :
-  assert property ((!rcvd_valid_i[0] || rcvd_i[0].fc_type != hnt_dll_fc_type_e'(2'd3))
-                   && (!rcvd_valid_i[1] || rcvd_i[1].fc_type != hnt_dll_fc_type_e'(2'd3)));
+  assert property (disable iff (!rst_n)
+    (!rcvd_valid_i[0] || rcvd_i[0].fc_type != hnt_dll_fc_type_e'(2'd3))
+    && (!rcvd_valid_i[1] || rcvd_i[1].fc_type != hnt_dll_fc_type_e'(2'd3)));
 
   // The TL is never given more than its maximum outstanding
   for (genvar t = 0; t < Types; t++) begin : g_tl_bound

@@ -154,6 +154,9 @@ module tb_hnt_dll_fc;
   int take_wait = 0;
   int take_delay = 0;
   bit valid_prev = 1'b0;
+  logic [31:0] body_prev;
+  bit urgent_prev = 1'b0;
+  int replaced = 0;
   bit scaled_prev = 1'b0;
   bit taken_prev = 1'b0;
   hnt_dll_fc_cnt_t limit_prev;
@@ -400,7 +403,19 @@ module tb_hnt_dll_fc;
     end
 
     // FC DLLP formed in this cycle
-    if (fc_dllp_valid && (!valid_prev || taken_prev)) begin
+    // An ordinary UpdateFC still held may be replaced by a required one, and
+    // its type is then owed again
+    if (fc_dllp_valid && valid_prev && !taken_prev && fc_dllp_body != body_prev) begin
+      int held;
+      held = int'(body_prev[5:4]);
+      if (urgent_prev) fail("urgent FC DLLP replaced before it was taken");
+      if (held < Types) begin
+        sent_h[held] = adv_h[held];
+        sent_d[held] = adv_d[held];
+      end
+      replaced++;
+      form_dllp();
+    end else if (fc_dllp_valid && (!valid_prev || taken_prev)) begin
       form_dllp();
     end
     if (!fc_dllp_valid && fc_dllp_taken) fail("fc_dllp_taken without valid");
@@ -426,8 +441,8 @@ module tb_hnt_dll_fc;
         bit hdr_out;
         bit data_low;
         changed  = (cnt_h(fc_alloc, t) != sent_h[t]) || (cnt_d(fc_alloc, t) != sent_d[t]);
-        hdr_out  = !own_inf_h[t] && (((sent_h[t] - sent_rx_h[t]) & mask(FcHdrW)) == 0);
-        data_low = !own_inf_d[t] && (((sent_d[t] - sent_rx_d[t]) & mask(FcDataW)) < mps_cr);
+        hdr_out  = !own_inf_h[t] && (((adv_h[t] - sent_rx_h[t]) & mask(FcHdrW)) == 0);
+        data_low = !own_inf_d[t] && (((adv_d[t] - sent_rx_d[t]) & mask(FcDataW)) < mps_cr);
         if (changed && (hdr_out || data_low)) begin
           if (required_at[t] < 0) required_at[t] = cyc;
           required_last[t] = cyc;
@@ -438,7 +453,7 @@ module tb_hnt_dll_fc;
       for (int t = 0; t < Types; t++) begin
         if (required_at[t] >= 0) fast_types[t] = 1'b1;
       end
-      if (any_now && (!fc_dllp_valid || fc_dllp_taken)) fast_due = cyc + 1;
+      if (any_now && (!fc_dllp_valid || fc_dllp_taken || !fc_dllp_urgent)) fast_due = cyc + 1;
     end
     for (int t = 0; t < Types; t++) begin
       if (required_at[t] >= 0 && cyc - required_at[t] > RequiredBound) begin
@@ -465,6 +480,8 @@ module tb_hnt_dll_fc;
 
     valid_prev  = fc_dllp_valid;
     taken_prev  = fc_dllp_taken;
+    body_prev   = fc_dllp_body;
+    urgent_prev = fc_dllp_urgent;
     scaled_prev = scaled_fc;
   endtask
 
@@ -954,7 +971,7 @@ module tb_hnt_dll_fc;
       drive();
     end
 
-    $display("FIGURE fc resets=%0d clamped_fields=%0d", resets, clamped);
+    $display("FIGURE fc resets=%0d clamped_fields=%0d replaced=%0d", resets, clamped, replaced);
     $display(
         "FIGURE fc links=%0d strobes=%0d updates=%0d required=%0d urgent=%0d errors_seen=%0d header_wraps=%0d",
         link_count, strobes, updates_seen, required_seen, urgent_seen, err_seen, wraps_h);
