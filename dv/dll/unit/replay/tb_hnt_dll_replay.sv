@@ -463,6 +463,10 @@ module tb_hnt_dll_replay;
     if (!running) begin
       return;
     end
+    cycle_body();
+  endtask
+
+  task automatic cycle_body();
 
     // Outputs of the Ack/Nak pipeline
     if (ackd_seq !== SeqW'(expect_ackd[AckLatency-1] - 1)) begin
@@ -576,16 +580,35 @@ module tb_hnt_dll_replay;
   endtask
 
   // LINK RESET
-  task automatic do_link_reset(int cycles);
+  // A reset of the link (link_reset) or of the unit (rst_n) in mid-traffic.
+  // The first cycle after it carries an Ack and a Nak at ACKD_SEQ, which are
+  // valid and start nothing.
+  task automatic do_reset(int cycles, bit core);
+    hnt_dll_dllp_t [DllDllpSlots-1:0] slots;
     running = 1'b0;
     @(negedge clk);
-    link_reset = 1'b1;
+    if (core) begin
+      rst_n = 1'b0;
+    end else begin
+      link_reset = 1'b1;
+    end
     quiet_inputs();
     repeat (cycles) @(negedge clk);
+    rst_n      = 1'b1;
     link_reset = 1'b0;
     model_reset();
+    slots = '0;
+    slots[0].valid = 1'b1;
+    slots[0].kind = DllpKindAck;
+    slots[0].seq = '1;
+    slots[1].valid = 1'b1;
+    slots[1].kind = DllpKindNak;
+    slots[1].seq = '1;
+    forced_slots = slots;
+    forced = 1'b1;
     cycle++;
     running = 1'b1;
+    cycle_body();
   endtask
 
   // DRAIN
@@ -724,10 +747,12 @@ module tb_hnt_dll_replay;
   endtask
 
   // Link reset in mid-traffic, then traffic again from sequence 0.
-  task automatic run_link_reset();
-    tlp_budget = 1000000;
-    repeat ($urandom_range(200, 600)) step();
-    do_link_reset($urandom_range(1, 5));
+  task automatic run_reset(bit core);
+    for (int round = 0; round < 3; round++) begin
+      tlp_budget = 1000000;
+      repeat ($urandom_range(200, 600)) step();
+      do_reset($urandom_range(1, 5), core);
+    end
     tlp_budget = 80;
     while (generated < tlp_budget) begin
       step();
@@ -787,7 +812,8 @@ module tb_hnt_dll_replay;
       "recovery": run_recovery();
       "idle": run_idle();
       "nak_at_ackd": run_nak_at_ackd();
-      "link_reset": run_link_reset();
+      "link_reset": run_reset(1'b0);
+      "core_reset": run_reset(1'b1);
       "ring_fill": run_ring_fill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
