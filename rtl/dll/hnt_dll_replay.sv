@@ -271,18 +271,48 @@ module hnt_dll_replay
     end
   end
 
+  // SKIP
+  // A start read from the ring whose TLP is already acknowledged is dropped
+  // with the rest of its read, and the pointer moves to the current tail.
+  // The read issued in the same cycle is dropped when it returns. The start
+  // is skipped only while the tail is current, so the jump never passes an
+  // unacknowledged TLP.
+  logic         [DllLanes-1:0] rd_live;
+  logic                        skip;
+  logic                        drop_q;
+  hnt_dll_seq_t                window_top;
+
+  assign rd_live    = drop_q ? '0 : ring_rd_valid;
+  assign window_top = sent_seq_q - ackd_seq;
+
+  function automatic logic acked(hnt_dll_seq_t seq, hnt_dll_seq_t ackd, hnt_dll_seq_t top);
+    hnt_dll_seq_t offset;
+    offset = seq - ackd - 1'b1;
+    return offset >= top;
+  endfunction
+
   always_comb begin
     hnt_dll_seq_t seq;
-    seq = replay_seq_q;
-    queue_in = ring_rd_lane;
+    seq        = replay_seq_q;
+    queue_in   = ring_rd_lane;
+    queue_push = '0;
+    skip       = 1'b0;
     for (int slot = 0; slot < DllLanes; slot++) begin
-      if (ring_rd_lane[slot].sop) begin
-        queue_in[slot].seq = seq;
-        seq = seq + 1'b1;
+      if (rd_live[slot] && !skip) begin
+        if (ring_rd_lane[slot].sop && state_q == RpRun && !lookup_q && !read_q && acked(
+                seq, ackd_seq, window_top
+            )) begin
+          skip = 1'b1;
+        end else begin
+          queue_push[slot] = !replay_start;
+          if (ring_rd_lane[slot].sop) begin
+            queue_in[slot].seq = seq;
+            seq = seq + 1'b1;
+          end
+        end
       end
     end
     replay_seq_next = seq;
-    queue_push = replay_start ? '0 : ring_rd_valid;
   end
 
   // REPLAY CONTROL
@@ -320,6 +350,7 @@ module hnt_dll_replay
       sent_seq_q     <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
+      drop_q         <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -340,6 +371,7 @@ module hnt_dll_replay
       sent_seq_q     <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
+      drop_q         <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -391,13 +423,14 @@ module hnt_dll_replay
         end
       endcase
 
+      drop_q <= skip && rd_valid != '0;
       if (replay_start) begin
         rd_ptr_q     <= tail_q;
         rd_end_q     <= wr_ptr_q;
         replay_seq_q <= tail_seq_q + 1'b1;
       end else begin
-        rd_ptr_q     <= rd_ptr_q + PtrW'(rd_valid[0]) + PtrW'(rd_valid[1]);
-        replay_seq_q <= queue_push != '0 ? replay_seq_next : replay_seq_q;
+        rd_ptr_q     <= skip ? tail_q : rd_ptr_q + PtrW'(rd_valid[0]) + PtrW'(rd_valid[1]);
+        replay_seq_q <= skip ? tail_seq_q + 1'b1 : replay_seq_next;
       end
 
       // REPLAY_TIMER

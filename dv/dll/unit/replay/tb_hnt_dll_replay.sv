@@ -193,6 +193,7 @@ module tb_hnt_dll_replay;
   int rollover_count;
   int error_events;
   int max_unacked;
+  int skipped_tlps;
   int stop_cycles;
   int closed_cycles;
 
@@ -216,7 +217,10 @@ module tb_hnt_dll_replay;
         if (index >= sent || index < sent - 600) begin
           fail($sformatf("replayed sequence %0d not among the sent TLPs", lane.seq));
         end
-        if (!(prev_replay && index == prev_index + 1)) begin
+        if (prev_replay && index > prev_index + 1 && index <= ackd) begin
+          // acknowledged TLPs skipped inside the replay
+          skipped_tlps += index - prev_index - 1;
+        end else if (!(prev_replay && index == prev_index + 1)) begin
           // a new replay run, or a restart
           if (trigger_times.size() == 0 || trigger_times[0] > cycle) begin
             fail($sformatf("replay of %0d with no trigger", lane.seq));
@@ -398,21 +402,23 @@ module tb_hnt_dll_replay;
   // TIMER BOUND
   // REPLAY_TIMER may expire only after replay_limit counting cycles since
   // the last progress or trigger.
-  longint                           timer_count;
-  int                               last_ackd;
-  bit                               timer_reset                                    [AckLatency];
+  longint timer_count;
+  longint timer_hist[3];  // timer_count after the last steps
+  int unacked_hist[2];  // unacknowledged TLPs after them
+  int last_ackd;
+  bit timer_reset[AckLatency];
 
   // CYCLE
   hnt_dll_dllp_t [DllDllpSlots-1:0] forced_slots;  // sent by the next step instead
-  bit                               forced;
+  bit forced;
   hnt_dll_dllp_t [DllDllpSlots-1:0] slots_next;
-  logic          [    DllLanes-1:0] frame_valid;
-  hnt_dll_lane_t [    DllLanes-1:0] frame_lane;
-  logic          [    DllLanes-1:0] take_next;
-  bit                               slot_err;
-  bit                               slot_nak;
-  bit                               running;
-  bit                               recovery_hold;
+  logic [DllLanes-1:0] frame_valid;
+  hnt_dll_lane_t [DllLanes-1:0] frame_lane;
+  logic [DllLanes-1:0] take_next;
+  bit slot_err;
+  bit slot_nak;
+  bit running;
+  bit recovery_hold;
 
   task automatic model_reset();
     tlps.delete();
@@ -435,7 +441,9 @@ module tb_hnt_dll_replay;
     owed_idle = 0;
     trigger_times.delete();
     timer_count = 0;
-    last_ackd   = 0;
+    last_ackd = 0;
+    timer_hist = '{default: 0};
+    unacked_hist = '{default: 0};
     for (int stage = 0; stage < AckLatency; stage++) begin
       timer_reset[stage] = 1'b0;
     end
@@ -446,8 +454,8 @@ module tb_hnt_dll_replay;
   endtask
 
   // A Nak or expiry that leaves nothing unacknowledged starts no replay.
-  task automatic trigger(longint from);
-    if (unacked() > 0) begin
+  task automatic trigger(longint from, bit outstanding);
+    if (outstanding) begin
       trigger_times.push_back(from);
       owed      = 1'b1;
       owed_from = from;
@@ -485,11 +493,12 @@ module tb_hnt_dll_replay;
     end
     if (err_timeout) begin
       timeout_count++;
-      if (timer_count + 2 < longint'(cfg.replay_limit)) begin
+      // the expiry was decided a cycle ago, on the state the unit had then
+      if (timer_hist[1] + 2 < longint'(cfg.replay_limit)) begin
         fail($sformatf(
-             "REPLAY_TIMER expired after %0d cycles, limit %0d", timer_count, cfg.replay_limit));
+             "REPLAY_TIMER expired after %0d cycles, limit %0d", timer_hist[1], cfg.replay_limit));
       end
-      trigger(cycle);
+      trigger(cycle, unacked_hist[1] > 0);
       timer_count = 0;
     end
     if (err_rollover) begin
@@ -551,7 +560,7 @@ module tb_hnt_dll_replay;
       end
       nak_count++;
       // the unit stops offering new starts two cycles after the slot
-      trigger(cycle + 2);
+      trigger(cycle + 2, unacked() > 0);
     end
 
     // New lanes
@@ -570,6 +579,13 @@ module tb_hnt_dll_replay;
       recovery_hold = !recovery_hold;
     end
     phy_recovery = recovery_hold;
+
+    // State of the last cycles, as the unit decides on it one cycle later
+    timer_hist[2] = timer_hist[1];
+    timer_hist[1] = timer_hist[0];
+    timer_hist[0] = timer_count;
+    unacked_hist[1] = unacked_hist[0];
+    unacked_hist[0] = unacked();
   endtask
 
   task automatic quiet_inputs();
@@ -773,6 +789,7 @@ module tb_hnt_dll_replay;
     rollover_count = 0;
     error_events = 0;
     max_unacked = 0;
+    skipped_tlps = 0;
     stop_cycles = 0;
     closed_cycles = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -823,6 +840,7 @@ module tb_hnt_dll_replay;
         new_tlps, replayed_tlps, nak_count, timeout_count, rollover_count, error_events);
     $display("%0d cycles, at most %0d TLPs unacknowledged, lane_stop in %0d, start_ok low in %0d",
              cycle, max_unacked, stop_cycles, closed_cycles);
+    $display("%0d TLPs skipped inside replays", skipped_tlps);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
