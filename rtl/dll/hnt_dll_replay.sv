@@ -69,6 +69,8 @@ module hnt_dll_replay
   logic                     read_q;  // record data of read_seq_q arrives
   hnt_dll_seq_t             read_seq_q;
   hnt_dll_seq_t             sent_seq_q;  // newest TLP taken whole
+  hnt_dll_seq_t             started_seq_q;  // newest TLP whose start was taken
+  logic                     hold_starts;
   logic                     trigger;
   logic                     replay_start;
   logic                     replay_done;
@@ -78,6 +80,7 @@ module hnt_dll_replay
   hnt_dll_seq_t             ackd_next;
   logic                     progress;
   logic                     nak_valid;
+  logic                     nak_pending;
 
   hnt_dll_replay_acknak u_acknak (
       .clk              (clk),
@@ -90,6 +93,7 @@ module hnt_dll_replay
       .ackd_next_o      (ackd_next),
       .progress_o       (progress),
       .nak_o            (nak_valid),
+      .nak_pending_o    (nak_pending),
       .err_dl_protocol_o(err_dl_protocol_o)
   );
 
@@ -156,7 +160,7 @@ module hnt_dll_replay
 
   assign head        = src_replay_q ? queue_head : new_head;
   assign head_count  = src_replay_q ? NewCountW'(queue_count) : new_count;
-  assign sop_allowed = src_replay_q ? (state_q == RpRun) : (state_q == RpIdle);
+  assign sop_allowed = !hold_starts && (src_replay_q ? (state_q == RpRun) : (state_q == RpIdle));
 
   always_comb begin
     offer[0] = head_count >= NewCountW'(1) &&
@@ -181,6 +185,7 @@ module hnt_dll_replay
   logic         [DllLanes-1:0][    PtrW-1:0] record_wdata;
   logic         [    PtrW-1:0]               wr_ptr_next;
   hnt_dll_seq_t                              sent_seq_next;
+  hnt_dll_seq_t                              started_seq_next;
 
   assign ring_wr = new_pop;
 
@@ -204,7 +209,9 @@ module hnt_dll_replay
       end
     end
     sent_seq_next = seq;
-    wr_ptr_next   = wr_ptr_q + PtrW'(ring_wr[0]) + PtrW'(ring_wr[1]);
+    wr_ptr_next = wr_ptr_q + PtrW'(ring_wr[0]) + PtrW'(ring_wr[1]);
+    started_seq_next = started_seq_q + SeqW'(ring_wr[0] && new_head[0].sop) +
+        SeqW'(ring_wr[1] && new_head[1].sop);
   end
 
   // RECORDS
@@ -324,9 +331,22 @@ module hnt_dll_replay
   logic              rollover;
 
   assign unacked = sent_seq_q != ackd_seq;
-  assign expiry = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
+  assign expiry  = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
   // A Nak or an expiry that leaves nothing unacknowledged starts no replay.
-  assign trigger = (nak_valid || expiry) && ackd_next != sent_seq_q;
+  // A TLP still open on the port counts as unacknowledged.
+  assign trigger = (nak_valid || expiry) && ackd_next != started_seq_q;
+
+  // No TLP may start while a Nak is on its way through the Ack/Nak stages or
+  // the timer expires, so the replay follows the TLP in progress when the
+  // Nak arrived and nothing after it.
+  always_comb begin
+    hold_starts = nak_pending || expiry;
+    for (int slot = 0; slot < DllDllpSlots; slot++) begin
+      if (dl_active_i && dllp_i[slot].valid && dllp_i[slot].kind == DllpKindNak) begin
+        hold_starts = 1'b1;
+      end
+    end
+  end
   // The start waits for the ring tail of the current ACKD_SEQ and for the
   // last new lane to be written, which frees the bank ports for reading.
   assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q && !read_q;
@@ -348,6 +368,7 @@ module hnt_dll_replay
       read_seq_q     <= '1;
       read_bank_q    <= 1'b0;
       sent_seq_q     <= '1;
+      started_seq_q  <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
       drop_q         <= 1'b0;
@@ -369,6 +390,7 @@ module hnt_dll_replay
       read_seq_q     <= '1;
       read_bank_q    <= 1'b0;
       sent_seq_q     <= '1;
+      started_seq_q  <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
       drop_q         <= 1'b0;
@@ -385,16 +407,17 @@ module hnt_dll_replay
       end else if (out_take_i[0]) begin
         open_q <= !head[0].eop;
       end
-      wr_ptr_q    <= wr_ptr_next;
-      sent_seq_q  <= sent_seq_next;
+      wr_ptr_q      <= wr_ptr_next;
+      sent_seq_q    <= sent_seq_next;
+      started_seq_q <= started_seq_next;
 
       // Tail of the ring
       // The record is read from the registered ACKD_SEQ, which keeps the
       // read mux off the Ack/Nak loop.
-      lookup_q    <= progress;
-      read_q      <= lookup_q;
-      read_seq_q  <= ackd_seq;
-      read_bank_q <= ackd_seq[0];
+      lookup_q      <= progress;
+      read_q        <= lookup_q;
+      read_seq_q    <= ackd_seq;
+      read_bank_q   <= ackd_seq[0];
       if (read_q) begin
         tail_q     <= record_rdata[read_bank_q];
         tail_seq_q <= read_seq_q;

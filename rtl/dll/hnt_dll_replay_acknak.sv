@@ -12,6 +12,7 @@ module hnt_dll_replay_acknak
     output hnt_dll_seq_t                     ackd_next_o,
     output logic                             progress_o,
     output logic                             nak_o,
+    output logic                             nak_pending_o,     // a Nak slot in the state stage
     output logic                             err_dl_protocol_o
 );
 
@@ -97,9 +98,10 @@ module hnt_dll_replay_acknak
     end
   end
 
-  assign progress_o = (valid & moves) != '0;
-  assign nak_o      = (valid & nak_q) != '0;
-  assign ackd_seq_o = ackd_q;
+  assign progress_o    = (valid & moves) != '0;
+  assign nak_o         = (valid & nak_q) != '0;
+  assign nak_pending_o = (act_q & nak_q) != '0;
+  assign ackd_seq_o    = ackd_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

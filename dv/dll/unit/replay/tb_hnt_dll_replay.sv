@@ -52,7 +52,7 @@ module tb_hnt_dll_replay;
   );
 
   initial clk = 1'b0;
-  always #1 clk = !clk;
+  always #5 clk = !clk;
 
   // TEST KNOBS
   string test_name;
@@ -201,6 +201,11 @@ module tb_hnt_dll_replay;
     return sent - ackd;
   endfunction
 
+  // TLPs started on the port and not acknowledged, the one open included
+  function automatic int outstanding();
+    return next_new - ackd;
+  endfunction
+
   task automatic wire_lane(hnt_dll_lane_t lane, bit replay);
     int index;
     if (!wire_open) begin
@@ -217,7 +222,17 @@ module tb_hnt_dll_replay;
         if (index >= sent || index < sent - 600) begin
           fail($sformatf("replayed sequence %0d not among the sent TLPs", lane.seq));
         end
-        if (prev_replay && index > prev_index + 1 && index <= ackd) begin
+        if (owed && cycle >= owed_from) begin
+          // the first start after a trigger begins the replay it asked for,
+          // at the oldest outstanding TLP, not the next of a running replay
+          if (index > ackd) begin
+            fail($sformatf(
+                 "replay after a trigger goes on at %0d, oldest outstanding %0d", index, ackd));
+          end
+          while (trigger_times.size() > 0 && trigger_times[0] <= cycle) begin
+            void'(trigger_times.pop_front());
+          end
+        end else if (prev_replay && index > prev_index + 1 && index <= ackd) begin
           // acknowledged TLPs skipped inside the replay
           skipped_tlps += index - prev_index - 1;
         end else if (!(prev_replay && index == prev_index + 1)) begin
@@ -251,7 +266,7 @@ module tb_hnt_dll_replay;
           fail($sformatf("replay ended at %0d before the newest sent TLP %0d", prev_index, sent - 1
                ));
         end
-        if (owed && cycle >= owed_from && unacked() > 0) begin
+        if (owed && cycle >= owed_from && outstanding() > 0) begin
           fail("new TLP while a replay is owed");
         end
         next_new++;
@@ -508,7 +523,7 @@ module tb_hnt_dll_replay;
       end
     end
 
-    if (unacked() == 0) begin
+    if (outstanding() == 0) begin
       owed = 1'b0;
     end
     if (unacked() > max_unacked) begin
@@ -525,6 +540,17 @@ module tb_hnt_dll_replay;
       timer_count++;
     end
 
+    // Ack/Nak slots of this cycle, driven first because the unit holds
+    // back new starts in the cycle a Nak is on its input
+    if (forced) begin
+      slots_next = forced_slots;
+      forced     = 1'b0;
+    end else begin
+      partner_cycle(slots_next);
+    end
+    dllp = slots_next;
+    #1;
+
     // Mux takes of this cycle
     mux_cycle(take_next);
     out_take = take_next;
@@ -534,18 +560,11 @@ module tb_hnt_dll_replay;
       end
     end
 
-    // Ack/Nak slots of this cycle
+    // The slots act on the state after this cycle's takes
     for (int stage = AckLatency - 1; stage > 0; stage--) begin
       expect_ackd[stage] = expect_ackd[stage-1];
       expect_err[stage]  = expect_err[stage-1];
     end
-    if (forced) begin
-      slots_next = forced_slots;
-      forced     = 1'b0;
-    end else begin
-      partner_cycle(slots_next);
-    end
-    dllp = slots_next;
     apply_slots(slots_next, slot_err, slot_nak);
     expect_ackd[0] = ackd;
     expect_err[0]  = slot_err;
@@ -559,8 +578,9 @@ module tb_hnt_dll_replay;
         $display("[%0d] nak applied, ackd %0d sent %0d", cycle, ackd, sent);
       end
       nak_count++;
-      // the unit stops offering new starts two cycles after the slot
-      trigger(cycle + 2, unacked() > 0);
+      // no new start may follow a Nak, counted from its own cycle, and a TLP
+      // open on the port counts as outstanding
+      trigger(cycle, outstanding() > 0);
     end
 
     // New lanes
@@ -585,7 +605,7 @@ module tb_hnt_dll_replay;
     timer_hist[1] = timer_hist[0];
     timer_hist[0] = timer_count;
     unacked_hist[1] = unacked_hist[0];
-    unacked_hist[0] = unacked();
+    unacked_hist[0] = outstanding();
   endtask
 
   task automatic quiet_inputs();
@@ -847,7 +867,7 @@ module tb_hnt_dll_replay;
   end
 
   initial begin
-    #20000000;
+    #100000000;
     $fatal(1, "watchdog");
   end
 
