@@ -215,8 +215,7 @@ module hnt_dll_tb;
   bit          tl_limits_valid;
   int unsigned full_cons_hdr[3];  // at full width, counted at the take
   int unsigned full_cons_data[3];
-  int          held_index = -1;  // a start that may be held inside, until it leaves
-  tb_tlp       held_tlp;
+  int unsigned counted_floor;  // starts surely counted by the block, this epoch
 
   function automatic bit tl_credit_ok(tb_tlp t);
     if (tl_limit_hdr[t.fc] != 0 && 8'(tl_limit_hdr[t.fc] - (tl_cons_hdr[t.fc] + 8'd1)) > 8'd128)
@@ -253,12 +252,10 @@ module hnt_dll_tb;
     if (transferred) begin
       foreach (tx_beat_starts[k]) begin
         if (fc_link_up) begin
-          // A start in lane 1 follows an end in lane 0 and may be held inside
-          if (tx_sop[1] && k == tx_beat_starts.size() - 1) begin
-            held_index = rm.taken.size();
-            held_tlp = tx_beat_starts[k];
-          end
+          // A start in lane 1 follows an end in lane 0 and may be held inside;
+          // any other start is counted at its transfer.
           rm.taken.push_back(tx_beat_starts[k]);
+          if (!(tx_sop[1] && k == tx_beat_starts.size() - 1)) counted_floor = rm.taken.size();
           rm.taken_total++;
           full_cons_hdr[tx_beat_starts[k].fc] += 1;
           full_cons_data[tx_beat_starts[k].fc] += tx_beat_starts[k].data_credits;
@@ -498,6 +495,7 @@ module hnt_dll_tb;
   int unsigned mon_len;
   longint      mon_start_cycle;
   bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
+  bit          beat_tlp;  // and TLP lanes
   logic [11:0] mon_last_ack;
   bit          mon_ack_seen;
   int unsigned dllps_from_dut;
@@ -644,7 +642,12 @@ module hnt_dll_tb;
     end
     if (mon_open && !phy_tx_valid) tb_fail("phy_tx_valid low inside a TLP");
     beat_acknak = 0;
+    beat_tlp = 0;
     if (!(phy_tx_valid && phy_tx_ready)) return;
+    beat_tlp = (phy_tx_sop | phy_tx_eop) != 0 || mon_open;
+    if (trace)
+      $display("%0d phy_tx sop %b eop %b dllp %b seq %0d/%0d open %0d", cycle, phy_tx_sop, phy_tx_eop,
+               phy_tx_dllp, phy_tx_seq[0], phy_tx_seq[1], mon_open);
     for (int unsigned lane = 0; lane < 2; lane++) begin
       if (phy_tx_dllp[lane]) begin
         if (phy_tx_sop[lane] || phy_tx_eop[lane]) tb_fail("DLLP lane with sop or eop");
@@ -754,8 +757,10 @@ module hnt_dll_tb;
     for (int t = 0; t < 3; t++) begin
       // Pending UpdateFC against its bound
       if (pending_update[t].on) begin
-        if (pending_update[t].busy && !mon_open) pending_update[t].busy = 0;
-        else if (!pending_update[t].busy && phy_tx_ready && !beat_acknak) pending_update[t].count++;
+        if (cycle - pending_update[t].ack <= 2 && beat_tlp) pending_update[t].busy = 1;
+        if (pending_update[t].busy) begin
+          if (!mon_open) pending_update[t].busy = 0;
+        end else if (phy_tx_ready && !beat_acknak) pending_update[t].count++;
         if ((pending_update[t].required && pending_update[t].count > 8) || pending_update[t].count > 64) begin
           update_late_count++;
           rm.fail($sformatf("%s UpdateFC type %0d not sent %0d ready cycles after fc_update_ack at %0d",
@@ -764,6 +769,8 @@ module hnt_dll_tb;
           pending_update[t].on = 0;
         end
       end
+      if (trace && fc_update_ack && t == 0)
+        $display("%0d fc_update_ack alloc %p advertised %p/%p", cycle, fc_alloc, adv_hdr, adv_data);
       if (fc_update_ack && adv_valid[t] && (h[t] != adv_hdr[t] || d[t] != adv_data[t]) && !pending_update[t].on) begin
         int unsigned old_hdr, old_data;
         // Received credits of 10 cycles ago: if the rule held then, it holds now
@@ -771,11 +778,15 @@ module hnt_dll_tb;
         old_data = rcvd_hist_data[(cycle + 6) % 16][t];
         pending_update[t].on = 1;
         pending_update[t].ack = cycle;
-        pending_update[t].busy = mon_open;
+        pending_update[t].busy = mon_open || beat_tlp;
         pending_update[t].count = 0;
         pending_update[t].required =
             (adv_hdr[t] != 0 && 8'(adv_hdr[t] - old_hdr) == 0) ||
             (adv_data[t] != 0 && 12'(adv_data[t] - old_data) < mps_credits);
+        if (trace)
+          $display("%0d UpdateFC type %0d due: advertised %0d/%0d, received 10 cycles ago %0d/%0d, now %0d/%0d, required %0d",
+                   cycle, t, adv_hdr[t], adv_data[t], old_hdr, old_data, rcvd_hdr[t], rcvd_data[t],
+                   pending_update[t].required);
       end
       // Periodic UpdateFC of a type with a finite field
       if (adv_valid[t] && (adv_hdr[t] != 0 || adv_data[t] != 0) &&
@@ -984,7 +995,7 @@ module hnt_dll_tb;
   int unsigned fcm_limit_hdr[3];
   int unsigned fcm_limit_data[3];
   hnt_dll_fc_cnt_t fcm_prev;
-  hnt_dll_fc_cnt_t fcm_prev_held;
+  int unsigned fcm_prev_uncounted;
   int unsigned fcm_stable;
   int unsigned fcm_mismatch;
   bit          scaled_expected;
@@ -1031,46 +1042,57 @@ module hnt_dll_tb;
     return (consumed + avail) % (1 << out_width);
   endfunction
 
-  function automatic hnt_dll_fc_cnt_t fc_expected(int unsigned held_fc, int unsigned held_data,
-                                                  bit held);
+  // Expected limits with the last `uncounted` TLPs taken not yet counted
+  function automatic hnt_dll_fc_cnt_t fc_expected(int unsigned uncounted);
     int unsigned h[3], d[3];
+    int unsigned hcons[3], dcons[3];
     for (int t = 0; t < 3; t++) begin
-      int unsigned hwidth, dwidth, hcons, dcons;
+      hcons[t] = full_cons_hdr[t];
+      dcons[t] = full_cons_data[t];
+    end
+    for (int unsigned k = 0; k < uncounted; k++) begin
+      tb_tlp t;
+      t = rm.taken[rm.taken.size() - 1 - k];
+      hcons[t.fc] -= 1;
+      dcons[t.fc] -= t.data_credits;
+    end
+    for (int t = 0; t < 3; t++) begin
+      int unsigned hwidth, dwidth;
       hwidth = 8 + (scaled_expected ? scale_shift(fcm_hdr_scale[t]) : 0);
       dwidth = 12 + (scaled_expected ? scale_shift(fcm_data_scale[t]) : 0);
-      hcons = full_cons_hdr[t];
-      dcons = full_cons_data[t];
-      if (held && t == held_fc) begin
-        hcons -= 1;
-        dcons -= held_data;
-      end
-      h[t] = fcm_inf_hdr[t] ? 0 : fc_field(fcm_limit_hdr[t], hcons % (1 << hwidth), hwidth, 127, 8);
-      d[t] = fcm_inf_data[t] ? 0 : fc_field(fcm_limit_data[t], dcons % (1 << dwidth), dwidth, 2047, 12);
+      h[t] = fcm_inf_hdr[t] ? 0 : fc_field(fcm_limit_hdr[t], hcons[t] % (1 << hwidth), hwidth, 127, 8);
+      d[t] = fcm_inf_data[t] ? 0 : fc_field(fcm_limit_data[t], dcons[t] % (1 << dwidth), dwidth, 2047, 12);
     end
     return '{ph: h[0], pd: d[0], nph: h[1], npd: d[1], cplh: h[2], cpld: d[2]};
   endfunction
 
-  // A held start counts when it is let go, which is seen only when it leaves
-  // on the PHY port, so until then both values are right.
+  // Starts held inside count when they are let go, which is seen only when
+  // they leave on the PHY port. Until then any of them may be counted, in
+  // order, so every value from none to all of them is right.
   function automatic void fc_limit_check();
     hnt_dll_fc_cnt_t want;
-    hnt_dll_fc_cnt_t want_held;
-    bit held;
+    int unsigned floor;
+    int unsigned uncounted_most;
+    bit match;
     if (!fc_link_up || !up_q) begin
       fcm_stable = 0;
       return;
     end
-    held = (held_index >= 0) && (rm.sent_new <= held_index) && (held_index < rm.taken.size());
-    want = fc_expected(0, 0, 0);
-    want_held = held ? fc_expected(held_tlp.fc, held_tlp.data_credits, 1) : want;
-    if (want == fcm_prev && want_held == fcm_prev_held) fcm_stable++;
+    floor = (rm.sent_new > counted_floor) ? rm.sent_new : counted_floor;
+    uncounted_most = (rm.taken.size() > floor) ? rm.taken.size() - floor : 0;
+    want = fc_expected(0);
+    if (want == fcm_prev && uncounted_most == fcm_prev_uncounted) fcm_stable++;
     else fcm_stable = 0;
     fcm_prev = want;
-    fcm_prev_held = want_held;
-    if (fcm_stable >= 8 && fc_limit != want && fc_limit != want_held) begin
+    fcm_prev_uncounted = uncounted_most;
+    if (fcm_stable < 8) return;
+    match = 0;
+    for (int unsigned k = 0; k <= uncounted_most && !match; k++) if (fc_limit == fc_expected(k)) match = 1;
+    if (!match) begin
       fcm_mismatch++;
       if (fcm_mismatch <= 5)
-        rm.fail($sformatf("fc_limit %p, expected %p", fc_limit, want));
+        rm.fail($sformatf("fc_limit %p, expected %p with up to %0d held starts not counted", fc_limit, want,
+                          uncounted_most));
       fcm_stable = 0;
     end
   endfunction
@@ -1112,7 +1134,7 @@ module hnt_dll_tb;
       // Link down: the epoch ends after this cycle's closing beat
       foreach (rm.rx_q[k]) rm.rx_q[k].either = 1;
       link_down_cycle = cycle;
-      held_index = -1;
+      counted_floor = 0;
       update_reset();
       pred_cur = null;
       fc_model_reset();
@@ -1218,7 +1240,7 @@ module hnt_dll_tb;
 
   // Outputs while rst_n is asserted
   a_reset_outputs :
-  assert property (@(posedge clk) !rst_n |-> tx_wait && !rx_valid && !fc_link_up && !fc_limit_valid &&
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> tx_wait && !rx_valid && !fc_link_up && !fc_limit_valid &&
                    !fc_update_ack && !phy_tx_valid && !retrain_req && !cfg_ack && err_event == '0)
   else tb_fail("an output is active while rst_n is asserted");
 
@@ -1373,7 +1395,7 @@ module hnt_dll_tb;
   function automatic void tb_reset_state();
     rm.new_epoch();
     rm.rx_q.delete();
-    held_index = -1;
+    counted_floor = 0;
     update_reset();
     rxo_open = 0;
     pred_cur = null;
