@@ -213,14 +213,16 @@ module hnt_dll_tb;
   logic [7:0]  tl_cons_hdr[3];
   logic [11:0] tl_cons_data[3];
   bit          tl_limits_valid;
+  bit          tl_inf_hdr[3];  // zero in the first strobe after fc_link_up rises
+  bit          tl_inf_data[3];
   int unsigned full_cons_hdr[3];  // at full width, counted at the take
   int unsigned full_cons_data[3];
   int unsigned counted_floor;  // starts surely counted by the block, this epoch
 
   function automatic bit tl_credit_ok(tb_tlp t);
-    if (tl_limit_hdr[t.fc] != 0 && 8'(tl_limit_hdr[t.fc] - (tl_cons_hdr[t.fc] + 8'd1)) > 8'd128)
+    if (!tl_inf_hdr[t.fc] && 8'(tl_limit_hdr[t.fc] - (tl_cons_hdr[t.fc] + 8'd1)) > 8'd128)
       return 0;
-    if (tl_limit_data[t.fc] != 0 && t.data_credits > 0 &&
+    if (!tl_inf_data[t.fc] && t.data_credits > 0 &&
         12'(tl_limit_data[t.fc] - (tl_cons_data[t.fc] + 12'(t.data_credits))) > 12'd2048)
       return 0;
     return 1;
@@ -249,6 +251,10 @@ module hnt_dll_tb;
     bit any;
 
     transferred = tx_valid && !tx_wait;
+    if (trace && tx_valid)
+      $display("%0d tl_tx %s sop %b eop %b starts %0d taken %0d floor %0d sent %0d", cycle,
+               transferred ? "taken" : "held", tx_sop, tx_eop, tx_beat_starts.size(), rm.taken.size(),
+               counted_floor, rm.sent_new);
     if (transferred) begin
       foreach (tx_beat_starts[k]) begin
         if (fc_link_up) begin
@@ -317,10 +323,22 @@ module hnt_dll_tb;
     if (!(fc_link_up && fc_limit_valid)) return;
     hdr = '{fc_limit.ph, fc_limit.nph, fc_limit.cplh};
     data = '{fc_limit.pd, fc_limit.npd, fc_limit.cpld};
+    if (trace)
+      $display("%0d fc_limit_valid %p, TL consumed %p/%p, taken %0d sent %0d", cycle, fc_limit, tl_cons_hdr,
+               tl_cons_data, rm.taken.size(), rm.sent_new);
+    // As Huntite-TL: the first strobe of the link sets which fields are
+    // infinite, and later values of such a field are ignored. A later zero in
+    // a finite field is an ordinary modular value.
     for (int t = 0; t < 3; t++) begin
-      if (hdr[t] != 0 && 8'(hdr[t] - tl_cons_hdr[t]) > 8'd127)
+      if (!tl_limits_valid) begin
+        tl_inf_hdr[t] = (hdr[t] == 0);
+        tl_inf_data[t] = (data[t] == 0);
+      end
+      if (tl_inf_hdr[t] && hdr[t] != 0) tb_fail($sformatf("fc_limit header type %0d leaves infinite", t));
+      if (tl_inf_data[t] && data[t] != 0) tb_fail($sformatf("fc_limit data type %0d leaves infinite", t));
+      if (!tl_inf_hdr[t] && 8'(hdr[t] - tl_cons_hdr[t]) > 8'd127)
         tb_fail($sformatf("fc_limit header type %0d grants %0d outstanding", t, 8'(hdr[t] - tl_cons_hdr[t])));
-      if (data[t] != 0 && 12'(data[t] - tl_cons_data[t]) > 12'd2047)
+      if (!tl_inf_data[t] && 12'(data[t] - tl_cons_data[t]) > 12'd2047)
         tb_fail($sformatf("fc_limit data type %0d grants %0d outstanding", t, 12'(data[t] - tl_cons_data[t])));
       tl_limit_hdr[t] = hdr[t];
       tl_limit_data[t] = data[t];
@@ -1091,7 +1109,7 @@ module hnt_dll_tb;
     if (!match) begin
       fcm_mismatch++;
       if (fcm_mismatch <= 5)
-        rm.fail($sformatf("fc_limit %p, expected %p with up to %0d held starts not counted", fc_limit, want,
+        rm.fail($sformatf("cycle %0d: fc_limit %p, expected %p with up to %0d held starts not counted", cycle, fc_limit, want,
                           uncounted_most));
       fcm_stable = 0;
     end
