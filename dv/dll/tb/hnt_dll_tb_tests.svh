@@ -58,6 +58,17 @@
     min_checks = 4000;
   endtask
 
+  // PHY READY THROTTLING with idle beats on every port
+  task automatic test_throttle();
+    tl_tx_idle_pct = 30;
+    link.dut_idle_pct = 30;
+    start(base_cfg());
+    phy_ready_pct = 40;
+    traffic(600, 600, 0);
+    phy_ready_pct = 100;
+    min_checks = 1200;
+  endtask
+
   // NAK AND REPLAY
   task automatic test_nak_replay();
     start(base_cfg());
@@ -601,6 +612,7 @@
     case (name)
       "normal": test_normal();
       "short_pack": test_short_pack();
+      "throttle": test_throttle();
       "nak_replay": test_nak_replay();
       "replay_timeout": test_replay_timeout();
       "replay_rollover": test_replay_rollover();
