@@ -762,7 +762,12 @@ package hnt_dll_tb_pkg;
       note($sformatf("state %s", next.name()));
       if (next == PartnerFeature) send_feature();
       if (next == PartnerInit1 || next == PartnerInit2) send_initfc();
-      if (next == PartnerActive) update_timer = 0;
+      // The block may still be in FC_INIT2, and once this side is active it
+      // sends no more InitFC2, so one UpdateFC per type goes out at once.
+      if (next == PartnerActive) begin
+        update_timer = 0;
+        for (int unsigned t = 0; t < 3; t++) update_due[t] = 1;
+      end
     endfunction
 
     function void send_dllp(logic [31:0] body);
