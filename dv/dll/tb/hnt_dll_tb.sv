@@ -1147,6 +1147,33 @@ module hnt_dll_tb;
     end
   endfunction
 
+  // Link state sequence of the specification's state table
+  hnt_dll_state_e state_q;
+  bit             state_q_valid;
+
+  function automatic void state_sequence_cycle();
+    hnt_dll_state_e now_state;
+    now_state = status.state;
+    if (state_q_valid && now_state != state_q && now_state != DlInactive) begin
+      bit legal;
+      case (state_q)
+        DlInactive: legal = (now_state == (cfg_link.feature_en ? DlFeature : DlInit1));
+        DlFeature: legal = (now_state == DlInit1);
+        DlInit1: legal = (now_state == DlInit2);
+        DlInit2: legal = (now_state == DlActive);
+        default: legal = 0;
+      endcase
+      if (!legal) tb_fail($sformatf("link state went from %s to %s", state_q.name(), now_state.name()));
+    end
+    if (state_q_valid && state_q == DlInactive && now_state != DlInactive && !phy_up_q)
+      tb_fail("link state left DL_Inactive with phy_link_up low");
+    if (state_q_valid && state_q != DlInactive && now_state == DlInactive && phy_up_q && phy_link_up &&
+        rst_edges > 3)
+      tb_fail($sformatf("link state fell from %s to DL_Inactive with the link up", state_q.name()));
+    state_q = now_state;
+    state_q_valid = 1;
+  endfunction
+
   function automatic void link_state_cycle();
     if (!fc_link_up && up_q) begin
       // Link down: the epoch ends after this cycle's closing beat
@@ -1199,12 +1226,14 @@ module hnt_dll_tb;
       link.flush();
       pk_cur = null;
     end
+    if (!settled) state_q_valid = 0;
     if (!rst_n) begin
       tx_valid <= 0;
       tx_cur = null;
       tx_beat_starts.delete();
     end else if (settled) begin
       link_state_cycle();
+      state_sequence_cycle();
       tl_limit_cycle();
       tl_tx_cycle();
       tl_rx_cycle();

@@ -69,6 +69,26 @@
     min_checks = 1200;
   endtask
 
+  // CONFIGURATION CHANGES IN MID-TRAFFIC, smaller and larger timer limits
+  task automatic test_cfg_change();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    start(c);
+    expect_no_timeout = 0;
+    queue_tl(1200, 0);
+    queue_partner(1200, 0);
+    for (int k = 0; k < 12; k++) begin
+      wait_cycles($urandom_range(400, 100));
+      c.acknak_limit = 16'($urandom_range(120, 4));
+      c.replay_limit = 16'($urandom_range(2000, 600));
+      c.fc_update_limit = 16'($urandom_range(600, 64));
+      c.initfc_limit = 16'($urandom_range(60, 16));
+      send_cfg(c);
+    end
+    drain();
+    min_checks = 2400;
+  endtask
+
   // NAK AND REPLAY
   task automatic test_nak_replay();
     start(base_cfg());
@@ -613,6 +633,7 @@
       "normal": test_normal();
       "short_pack": test_short_pack();
       "throttle": test_throttle();
+      "cfg_change": test_cfg_change();
       "nak_replay": test_nak_replay();
       "replay_timeout": test_replay_timeout();
       "replay_rollover": test_replay_rollover();
