@@ -58,6 +58,37 @@
     min_checks = 4000;
   endtask
 
+  // PHY READY THROTTLING with idle beats on every port
+  task automatic test_throttle();
+    tl_tx_idle_pct = 30;
+    link.dut_idle_pct = 30;
+    start(base_cfg());
+    phy_ready_pct = 40;
+    traffic(600, 600, 0);
+    phy_ready_pct = 100;
+    min_checks = 1200;
+  endtask
+
+  // CONFIGURATION CHANGES IN MID-TRAFFIC, smaller and larger timer limits
+  task automatic test_cfg_change();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    start(c);
+    expect_no_timeout = 0;
+    queue_tl(1200, 0);
+    queue_partner(1200, 0);
+    for (int k = 0; k < 12; k++) begin
+      wait_cycles($urandom_range(400, 100));
+      c.acknak_limit = 16'($urandom_range(120, 4));
+      c.replay_limit = 16'($urandom_range(2000, 600));
+      c.fc_update_limit = 16'($urandom_range(600, 64));
+      c.initfc_limit = 16'($urandom_range(60, 16));
+      send_cfg(c);
+    end
+    drain();
+    min_checks = 2400;
+  endtask
+
   // NAK AND REPLAY
   task automatic test_nak_replay();
     start(base_cfg());
@@ -601,6 +632,8 @@
     case (name)
       "normal": test_normal();
       "short_pack": test_short_pack();
+      "throttle": test_throttle();
+      "cfg_change": test_cfg_change();
       "nak_replay": test_nak_replay();
       "replay_timeout": test_replay_timeout();
       "replay_rollover": test_replay_rollover();
