@@ -35,6 +35,7 @@
   probe_tlp_t  probe_new_q[$];  // new TLPs, completed
   probe_tlp_t  probe_replay_q[$];  // replayed TLP starts
   probe_dllp_t probe_dllp_tx_q[$];
+  probe_tlp_t  probe_start_q[$];  // every TLP start, new or replayed
 
   // DLLP receive port
   longint      probe_nak_in_q[$];
@@ -47,6 +48,7 @@
   logic [11:0] probe_rx_next;
   bit          probe_rx_nak_sched;
   probe_rx_end_t probe_rx_end_q[$];
+  longint      probe_dup_q[$];  // ends of duplicates
 
   // TL receive
   longint      probe_tl_end_q[$];
@@ -149,6 +151,7 @@
         probe_tx_open_new = (phy_tx_seq[lane] == 12'(probe_tx_new));
         probe_tx_open_bytes = probe_payload_bytes(phy_tx_data[256*lane+:32],
                                                   phy_tx_data[256*lane+32+:32]);
+        probe_start_q.push_back('{seq: phy_tx_seq[lane], start: cycle, stop: 0, bytes: 0});
         if (probe_tx_open_new) probe_tx_new++;
         else probe_replay_q.push_back('{seq: phy_tx_seq[lane], start: cycle, stop: 0, bytes: 0});
       end
@@ -188,6 +191,8 @@
       end else if (seq == probe_rx_next) begin
         probe_rx_next++;
         probe_rx_nak_sched = 0;
+      end else if (seq_dist(probe_rx_next, seq) >= 1 && seq_dist(probe_rx_next, seq) <= 2048) begin
+        probe_dup_q.push_back(cycle);
       end else if (!(seq_dist(probe_rx_next, seq) >= 1 && seq_dist(probe_rx_next, seq) <= 2048)) begin
         entry.nak_wanted = !probe_rx_nak_sched;
         probe_rx_nak_sched = 1;
@@ -1189,6 +1194,454 @@
     min_checks = 2300;
   endtask
 
+
+  // ====================================================================
+  // COUNTEREXAMPLES OF THE PROTOCOL MODELS
+
+  // First Ack on the PHY transmit port at or after a cycle, with its number
+  function automatic longint first_ack_after(longint from, output logic [11:0] seq);
+    foreach (probe_dllp_tx_q[k])
+      if (probe_dllp_tx_q[k].when >= from && probe_dllp_tx_q[k].body[7:0] == 8'h00) begin
+        seq = {probe_dllp_tx_q[k].body[19:16], probe_dllp_tx_q[k].body[31:24]};
+        return probe_dllp_tx_q[k].when;
+      end
+    seq = 0;
+    return -1;
+  endfunction
+
+  // Sequence numbers of the TLP starts on the PHY from a cycle on
+  function automatic void starts_from(longint from, ref logic [11:0] seqs[$]);
+    seqs.delete();
+    foreach (probe_start_q[k]) if (probe_start_q[k].start >= from) seqs.push_back(probe_start_q[k].seq);
+  endfunction
+
+  function automatic string show_seqs(logic [11:0] seqs[$]);
+    string text;
+    text = "";
+    foreach (seqs[k]) text = {text, $sformatf(" %0d", seqs[k])};
+    return text;
+  endfunction
+
+  // One MWr32 of 1 to 4 payload DWs (one lane with its LCRC), or of a given
+  // number of DWs
+  function automatic tb_tlp short_write(int unsigned payload_dw);
+    return mwr32(32'h2000_0000 + 32'h100 * (rm.taken_total + tl_gen_q.size()), 4 * payload_dw);
+  endfunction
+
+  // Waits for a TLP start with the given sequence number on the PHY
+  task automatic wait_start_seq(logic [11:0] seq, int unsigned limit, string what);
+    longint begin_cycle;
+    begin_cycle = cycle;
+    while (1) begin
+      @(posedge clk);
+      if (phy_tx_valid && phy_tx_ready && ((phy_tx_sop[0] && phy_tx_seq[0] == seq) ||
+                                           (phy_tx_sop[1] && phy_tx_seq[1] == seq)))
+        break;
+      if (cycle - begin_cycle > limit) begin
+        tb_fail({"timed out waiting for ", what});
+        break;
+      end
+    end
+  endtask
+
+  // C1: duplicates while NAK_SCHEDULED was set, with the block's Naks and
+  // Acks lost, then the boundary of 2,048 behind NEXT_RCV_SEQ
+  task automatic test_c1_dup_under_nak_scheduled();
+    logic [11:0] seq;
+    longint ack_at;
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.acknak_limit = 16'd1000;  // Acks of accepted TLPs come late, duplicates at once
+    partner.replay_limit = 300;
+    partner.max_unacked = 3000;
+    tl_alloc_init_hdr = '{128, 16, 0};
+    tl_alloc_init_data = '{2047, 16, 0};
+    start(c);
+    expect_no_timeout = 0;
+    link.partner_acknak_drop = 1;
+    for (int k = 0; k < 4; k++) partner.tl_tx_q.push_back(short_write(2));
+    `WAIT_FOR(partner.tlps_sent >= 1, 500, "the partner's first TLP")
+    foreach (link.to_dut_tlp[k])
+      if (link.to_dut_tlp[k].seq == 0) link.to_dut_tlp[k].dws[1] ^= 32'h0000_0100;
+    `WAIT_FOR(rm.rx_delivered >= 4, 3000, "TLPs 0 to 3 delivered by replays")
+    link.partner_acknak_drop = 0;
+    probe_dup_q.delete();
+    `WAIT_FOR(probe_dup_q.size() > 0, 1000, "a duplicate at the block")
+    if (probe_dup_q.size() > 0) begin
+      `WAIT_FOR(first_ack_after(probe_dup_q[0], seq) >= 0, 100, "an Ack after the duplicate")
+      ack_at = first_ack_after(probe_dup_q[0], seq);
+      $display("FIGURE dll_c1_ack_after_duplicate %0d cycles", ack_at - probe_dup_q[0]);
+      require(ack_at >= 0 && ack_at - probe_dup_q[0] <= 40 && seq == 12'd3,
+              $sformatf("Ack %0d %0d cycles after the first duplicate", seq, ack_at - probe_dup_q[0]));
+    end
+    drain(5000);
+
+    // Boundary: 2,048 TLPs delivered with every Ack lost, then the oldest again
+    partner.replay_limit = 60000;
+    link.partner_acknak_drop = 1;
+    begin
+      int unsigned base;
+      base = rm.rx_delivered;
+      for (int k = 0; k < 2048; k++) partner.tl_tx_q.push_back(short_write(1));
+      `WAIT_FOR(rm.rx_delivered >= base + 2048, 40000, "2,048 TLPs delivered")
+      wait_cycles(50);
+      link.partner_acknak_drop = 0;
+      probe_dup_q.delete();
+      require(partner.replay_buf.size() == 2048, $sformatf("%0d TLPs unacknowledged at the partner",
+                                                            partner.replay_buf.size()));
+      link.send_tlp_to_dut(partner.replay_buf[0], cycle);
+      `WAIT_FOR(probe_dup_q.size() > 0, 200, "the oldest TLP at the block as a duplicate")
+      if (probe_dup_q.size() > 0) begin
+        `WAIT_FOR(first_ack_after(probe_dup_q[0], seq) >= 0, 100, "an Ack after the boundary duplicate")
+        ack_at = first_ack_after(probe_dup_q[0], seq);
+        require(ack_at >= 0 && ack_at - probe_dup_q[0] <= 40 && seq == 12'(partner.nts - 1),
+                $sformatf("Ack %0d %0d cycles after the duplicate 2,048 behind", seq, ack_at - probe_dup_q[0]));
+      end
+    end
+    partner.replay_limit = 4000;
+    drain(20000);
+    min_checks = 2000;
+  endtask
+
+  // C2: a Nak at ACKD_SEQ while the second of two 3-lane TLPs is on the PHY
+  task automatic test_c2_replay_after_open_tlp();
+    int unsigned hits;
+    tl_tx_idle_pct = 0;
+    tl_tx_pack2_pct = 100;
+    link.latency_min = 1;
+    link.latency_max = 1;
+    start(base_cfg());
+    expect_no_timeout = 0;
+    hits = 0;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned replays;
+      int unsigned naks;
+      longint nak_at;
+      longint end_1;
+      partner.acks_on = 0;
+      tl_gen_q.push_back(short_write(16));
+      tl_gen_q.push_back(short_write(16));
+      wait_start_seq(12'd0, 2000, "TLP 0 on the PHY");
+      replays = probe_replay_q.size();
+      naks = probe_nak_in_q.size();
+      repeat (round % 3) @(posedge clk);
+      partner.inject_dllp(dllp_acknak(1, 12'hfff));
+      `WAIT_FOR(probe_replay_q.size() > replays, 200, "the replay of TLPs 0 and 1")
+      if (probe_nak_in_q.size() > naks && probe_new_q.size() >= 2) begin
+        nak_at = probe_nak_in_q[naks];
+        end_1 = probe_new_q[probe_new_q.size()-1].stop;
+        if (probe_new_q[probe_new_q.size()-1].start <= nak_at && end_1 >= nak_at) begin
+          hits++;
+          require(probe_replay_q[replays].start - end_1 <= 16,
+                  $sformatf("first replayed lane %0d cycles after TLP 1 ended", probe_replay_q[replays].start - end_1));
+        end
+      end
+      partner.acks_on = 1;
+      drain(5000);
+      link_down();
+      link_up_wait();
+      probe_new_q.delete();
+    end
+    $display("FIGURE dll_c2_rounds_with_nak_inside_tlp1 %0d of 8", hits);
+    require(hits >= 2, "the Nak fell inside TLP 1 at least twice");
+    min_checks = 16;
+  endtask
+
+  // C3: a Nak at ACKD_SEQ while replayed lanes wait behind PHY ready low
+  task automatic test_c3_nak_while_replay_queued();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    for (int round = 0; round < 4; round++) begin
+      logic [11:0] seqs[$];
+      logic [11:0] first;
+      int unsigned replays;
+      longint from;
+      bit open_held;
+      logic [11:0] open_seq;
+      partner.acks_on = 0;
+      first = 12'(rm.taken_total);
+      tl_gen_q.push_back(short_write(4 + 8 * round));
+      tl_gen_q.push_back(short_write(4 + 8 * round));
+      `WAIT_FOR(rm.sent_new == rm.taken_total && rm.taken_total >= first + 2 && !probe_tx_open, 2000,
+                "two TLPs sent")
+      replays = probe_replay_q.size();
+      partner.inject_dllp(dllp_acknak(1, rm.ackd));
+      `WAIT_FOR(probe_nak_in_q.size() > 0 && probe_nak_in_q[probe_nak_in_q.size()-1] >= cycle - 1, 100,
+                "the Nak at the port")
+      phy_ready_pct = 0;
+      wait_cycles(12);
+      from = cycle;
+      open_held = probe_tx_open;
+      open_seq = probe_tx_open_seq;
+      partner.inject_dllp(dllp_acknak(1, rm.ackd));
+      wait_cycles(20);
+      phy_ready_pct = 100;
+      partner.acks_on = 1;
+      drain(5000);
+      starts_from(from, seqs);
+      // each pass of the replay runs oldest first from ACKD_SEQ + 1
+      for (int k = 0; k < seqs.size(); k++) begin
+        bit ok;
+        ok = (seqs[k] == first) || (k > 0 && seqs[k] == 12'(seqs[k-1] + 1)) ||
+             (k == 0 && open_held && seqs[k] == open_seq);
+        require(ok, $sformatf("replay order after the Nak:%s", show_seqs(seqs)));
+        if (!ok) break;
+      end
+      require(seqs.size() >= 2 && seqs[seqs.size()-1] == 12'(first + 1),
+              $sformatf("TLP %0d last after the Nak:%s", 12'(first + 1), show_seqs(seqs)));
+    end
+    min_checks = 16;
+  endtask
+
+  // C4: two Naks a cycle apart while replayed TLP 2 is open, ready low between
+  task automatic test_c4_double_nak_restart();
+    tl_tx_idle_pct = 0;
+    link.latency_min = 1;
+    link.latency_max = 1;
+    start(base_cfg());
+    expect_no_timeout = 0;
+    for (int round = 0; round < 4; round++) begin
+      logic [11:0] seqs[$];
+      logic [11:0] zero;
+      longint from;
+      zero = 12'(rm.taken_total);
+      // TLP "0" of the round is acknowledged, "1" and "2" are not
+      tl_gen_q.push_back(short_write(2));
+      drain(3000);
+      partner.acks_on = 0;
+      tl_gen_q.push_back(short_write(14));
+      tl_gen_q.push_back(short_write(14));
+      `WAIT_FOR(rm.sent_new >= zero + 3 && !probe_tx_open, 2000, "TLPs 1 and 2 sent")
+      partner.inject_dllp(dllp_acknak(1, zero));
+      wait_start_seq(12'(zero + 2), 300, "the replayed TLP 2 on the PHY");
+      from = cycle;
+      phy_ready_pct = 0;
+      partner.inject_dllp(dllp_acknak(1, zero));
+      wait_cycles(1);
+      partner.inject_dllp(dllp_acknak(1, zero));
+      wait_cycles(3);
+      phy_ready_pct = 100;
+      wait_cycles(60);
+      starts_from(from + 1, seqs);
+      partner.acks_on = 1;
+      drain(5000);
+      require(seqs.size() >= 2 && seqs[0] == 12'(zero + 1) && seqs[1] == 12'(zero + 2),
+              $sformatf("after TLP %0d's open copy, expected %0d then %0d:%s", 12'(zero + 2),
+                        12'(zero + 1), 12'(zero + 2), show_seqs(seqs)));
+    end
+    min_checks = 16;
+  endtask
+
+  // C5: one TLP outstanding and a Nak at ACKD_SEQ
+  task automatic test_c5_replay_single_tlp();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    for (int round = 0; round < 6; round++) begin
+      logic [11:0] seqs[$];
+      logic [11:0] only;
+      longint from;
+      int unsigned copies;
+      tl_gen_q.push_back(short_write(3));
+      drain(3000);
+      partner.acks_on = 0;
+      only = 12'(rm.taken_total);
+      tl_gen_q.push_back(short_write(1 + 5 * round));
+      `WAIT_FOR(rm.sent_new == rm.taken_total && rm.taken_total == only + 1 && !probe_tx_open, 2000,
+                "the TLP sent")
+      from = cycle;
+      partner.inject_dllp(dllp_acknak(1, 12'(only - 1)));
+      wait_cycles(40);
+      queue_tl(4, 1);
+      partner.acks_on = 1;
+      drain(5000);
+      starts_from(from, seqs);
+      copies = 0;
+      foreach (seqs[k]) if (seqs[k] == only) copies++;
+      require(copies == 1 && seqs.size() >= 2 && seqs[0] == only && seqs[1] == 12'(only + 1),
+              $sformatf("one copy of TLP %0d, then new TLPs:%s", only, show_seqs(seqs)));
+    end
+    min_checks = 30;
+  endtask
+
+  // C7: Ack n with n and n + 1 outstanding, then Nak n: TLP n + 1 replayed
+  task automatic test_c7_ack_purge_exact();
+    link.latency_min = 2;
+    link.latency_max = 2;
+    start(base_cfg());
+    expect_no_timeout = 0;
+    for (int round = 0; round < 6; round++) begin
+      logic [11:0] seqs[$];
+      logic [11:0] n;
+      longint from;
+      tl_gen_q.push_back(short_write(2));
+      drain(3000);
+      partner.acks_on = 0;
+      n = 12'(rm.taken_total);
+      tl_gen_q.push_back(short_write(2 + 7 * round));
+      tl_gen_q.push_back(short_write(2 + 7 * round));
+      `WAIT_FOR(rm.sent_new >= n + 2 && !probe_tx_open, 2000, "TLPs n and n + 1 sent")
+      from = cycle;
+      partner.inject_dllp(dllp_acknak(0, n));
+      if (round % 2) wait_cycles(10);
+      partner.inject_dllp(dllp_acknak(1, n));
+      wait_cycles(60);
+      partner.acks_on = 1;
+      drain(5000);
+      starts_from(from, seqs);
+      require(seqs.size() >= 1 && seqs[0] == 12'(n + 1),
+              $sformatf("TLP %0d replayed after Ack %0d and Nak %0d:%s", 12'(n + 1), n, n, show_seqs(seqs)));
+    end
+    min_checks = 30;
+  endtask
+
+  // C8: a TLP and the Nak for it lost, no further traffic: timer replay, then
+  // REPLAY_NUM is zero again (the next rollover needs four more timeouts)
+  function automatic int on_way_to_partner(logic [11:0] seq);
+    foreach (link.to_partner_tlp[k]) if (link.to_partner_tlp[k].seq == seq) return k;
+    return -1;
+  endfunction
+
+  task automatic test_c8_replay_timer_only();
+    hnt_dll_cfg_t c;
+    int unsigned seen;
+    logic [11:0] lost;
+    c = base_cfg();
+    c.replay_limit = 16'd250;
+    start(c);
+    expect_no_timeout = 0;
+    retrain_recovery = 0;
+    traffic(10, 10, 0);
+    link.dut_acknak_drop = 1;
+    lost = 12'(rm.taken_total + 2);
+    queue_tl(4, 1);
+    // the copy of the third toward the partner is lost
+    `WAIT_FOR(on_way_to_partner(lost) >= 0, 1000, "the third TLP on its way to the partner")
+    if (on_way_to_partner(lost) >= 0) link.to_partner_tlp.delete(on_way_to_partner(lost));
+    seen = timeout_cycles.size();
+    `WAIT_FOR(timeout_cycles.size() > seen, 1000, "the replay timer")
+    link.dut_acknak_drop = 0;
+    drain(5000);
+    require(rollover_cycles.size() == 0, "no rollover");
+    // REPLAY_NUM back at zero: four more timeouts without progress for a rollover
+    link.dut_acknak_drop = 1;
+    seen = timeout_cycles.size();
+    queue_tl(1, 1);
+    `WAIT_FOR(timeout_cycles.size() >= seen + 4, 3000, "four timeouts")
+    wait_cycles(10);
+    require(rollover_cycles.size() == 1 && rollover_cycles[0] >= timeout_cycles[seen + 3] - 4,
+            $sformatf("rollover at the fourth timeout after progress (%0d rollovers)", rollover_cycles.size()));
+    link.dut_acknak_drop = 0;
+    traffic(20, 20, 0);
+    min_checks = 60;
+  endtask
+
+  // C9: an Ack covering a 17-lane replayed TLP while its middle lanes are read
+  // C10: a Nak at that point instead: the TLP ends whole, then ACKD_SEQ + 1
+  task automatic test_c9_c10_long_replay(bit nak);
+    hnt_dll_cfg_t c;
+    c = dl1_cfg();
+    partner.init_hdr = '{0, 32, 0};
+    partner.init_data = '{0, 256, 0};
+    tl_tx_idle_pct = 0;
+    link.latency_min = 1;
+    link.latency_max = 1;
+    start(c);
+    expect_no_timeout = 0;
+    for (int round = 0; round < 4; round++) begin
+      logic [11:0] seqs[$];
+      logic [11:0] first;
+      longint from;
+      partner.acks_on = 0;
+      first = 12'(rm.ackd + 1);
+      queue_tl(3, 2);
+      `WAIT_FOR(rm.sent_new >= first + 3 && !probe_tx_open, 3000, "three 512-byte writes sent")
+      partner.inject_dllp(dllp_acknak(1, rm.ackd));
+      wait_start_seq(first, 300, "the replayed first write");
+      wait_cycles(3);
+      from = cycle;
+      if (nak) partner.inject_dllp(dllp_acknak(1, 12'(first - 1)));
+      else partner.inject_dllp(dllp_acknak(0, first));
+      wait_cycles(60);
+      partner.acks_on = 1;
+      drain(5000);
+      starts_from(from, seqs);
+      if (nak) require(seqs.size() >= 1 && seqs[0] == first,
+                       $sformatf("restart at %0d after the open TLP:%s", first, show_seqs(seqs)));
+    end
+    min_checks = 12;
+  endtask
+
+  // C11: replays of 1-lane and 17-lane TLPs with PHY ready toggling
+  task automatic test_c11_replay_ready_throttle();
+    hnt_dll_cfg_t c;
+    c = dl1_cfg();
+    partner.init_hdr = '{0, 32, 0};
+    partner.init_data = '{0, 256, 0};
+    start(c);
+    expect_no_timeout = 0;
+    phy_ready_pct = 55;
+    for (int round = 0; round < 6; round++) begin
+      partner.acks_on = 0;
+      for (int k = 0; k < 24; k++) begin
+        if ($urandom_range(1, 0)) tl_gen_q.push_back(short_write($urandom_range(4, 1)));
+        else tl_gen_q.push_back(make_tlp(rm.taken_total + tl_gen_q.size() + 1, 128, 2));
+      end
+      wait_cycles(150);
+      for (int k = 0; k < 3; k++) begin
+        partner.inject_dllp(dllp_acknak(1, rm.ackd));
+        wait_cycles($urandom_range(60, 5));
+      end
+      partner.acks_on = 1;
+      drain(20000);
+    end
+    phy_ready_pct = 100;
+    require(rm.replays_seen > 50, $sformatf("%0d replayed TLPs", rm.replays_seen));
+    min_checks = 144;
+  endtask
+
+  // C12: the ring filled with 1-lane TLPs, then with 17-lane TLPs, a replay of
+  // each, then delivery
+  // C13: with the ring full, a Nak at ACKD_SEQ starts the replay at once
+  task automatic test_c12_c13_ring_full();
+    hnt_dll_cfg_t c;
+    c = dl1_cfg();
+    partner.init_hdr = '{0, 32, 0};
+    partner.init_data = '{0, 256, 0};
+    partner.max_unacked = 2000;
+    tl_tx_idle_pct = 0;
+    ring_check_on = 1;
+    start(c);
+    for (int round = 0; round < 2; round++) begin
+      int unsigned last;
+      int unsigned replays;
+      longint nak_from;
+      partner.acks_on = 0;
+      for (int k = 0; k < (round == 0 ? 560 : 40); k++) begin
+        if (round == 0) tl_gen_q.push_back(short_write($urandom_range(4, 1)));
+        else tl_gen_q.push_back(make_tlp(rm.taken_total + tl_gen_q.size() + 1, 128, 2));
+      end
+      last = rm.sent_new;
+      do begin
+        last = rm.sent_new;
+        wait_cycles(150);
+      end while (rm.sent_new != last && cycle < cycle_limit - 30000);
+      $display("FIGURE dll_c12_stall_round%0d_tlps %0d lanes %0d", round,
+               seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)), rm.unacked_lanes());
+      require(tx_valid && tx_wait, "the TL held by tx_wait at the full ring");
+      require(!probe_tl_open || probe_tx_new < probe_tl_starts_up, "the stall falls between TLPs");
+      replays = probe_replay_q.size();
+      nak_from = cycle;
+      partner.inject_dllp(dllp_acknak(1, rm.ackd));
+      `WAIT_FOR(probe_replay_q.size() > replays, 200, "the replay with the ring full")
+      if (probe_replay_q.size() > replays)
+        $display("FIGURE dll_c13_replay_start_ring_full %0d cycles after the Nak was sent",
+                 probe_replay_q[replays].start - nak_from);
+      partner.acks_on = 1;
+      drain(60000);
+    end
+    min_checks = 600;
+  endtask
+
   // ====================================================================
   // EXTRA TEST DISPATCH
 
@@ -1215,6 +1668,17 @@
       "fig_replay_start": test_fig_replay_start();
       "fig_rx_latency": test_fig_rx_latency();
       "fig_nak_latency": test_fig_nak_latency();
+      "c1_dup_under_nak_scheduled": test_c1_dup_under_nak_scheduled();
+      "c2_replay_after_open_tlp": test_c2_replay_after_open_tlp();
+      "c3_nak_while_replay_queued": test_c3_nak_while_replay_queued();
+      "c4_double_nak_restart": test_c4_double_nak_restart();
+      "c5_replay_single_tlp": test_c5_replay_single_tlp();
+      "c7_ack_purge_exact": test_c7_ack_purge_exact();
+      "c8_replay_timer_only": test_c8_replay_timer_only();
+      "c9_ack_mid_read": test_c9_c10_long_replay(0);
+      "c10_replay_long_restart": test_c9_c10_long_replay(1);
+      "c11_replay_ready_throttle": test_c11_replay_ready_throttle();
+      "c12_c13_ring_full": test_c12_c13_ring_full();
       default: handled = 0;
     endcase
   endtask
