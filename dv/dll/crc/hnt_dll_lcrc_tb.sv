@@ -92,7 +92,7 @@ module hnt_dll_lcrc_tb;
 
   lcrc_vector vectors[$];
   bit gaps;
-  bit slot_junk;  // LCRC slot not zero on input to the inserting instance
+  bit slot_junk;  // junk in the LCRC slot on input to the inserting instance
 
   function automatic logic [DllLaneW-1:0] random_lane_data();
     logic [DllLaneW-1:0] data;
