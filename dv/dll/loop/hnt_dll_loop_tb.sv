@@ -645,7 +645,9 @@ module hnt_dll_loop_tb;
     link.latency_min = 4;
     link.latency_max = 10;
     partner = new(link, rm);
-    rst_n = 1'b0;
+    // reset from a falling edge, so that it reaches every flop before the first clock edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     link_running = 0;
     phy_link_up = 1'b0;
     phy_recovery = 1'b0;

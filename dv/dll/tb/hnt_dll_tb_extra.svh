@@ -1376,9 +1376,11 @@
       partner.inject_dllp(dllp_acknak(1, rm.ackd));
       wait_cycles(20);
       phy_ready_pct = 100;
+      // Acks stay off until the replays are out, so no TLP may be skipped
+      wait_cycles(60);
+      starts_from(from, seqs);
       partner.acks_on = 1;
       drain(5000);
-      starts_from(from, seqs);
       // each pass of the replay runs oldest first from ACKD_SEQ + 1
       for (int k = 0; k < seqs.size(); k++) begin
         bit ok;
