@@ -750,6 +750,27 @@
       end
       bursts++;
     end
+
+    // End state: ACKD_SEQ of the block equals the model's, seen through the
+    // first TLP a Nak at the model's ACKD_SEQ replays
+    partner.acks_on = 1;
+    drain();
+    partner.acks_on = 0;
+    begin
+      logic [11:0] seqs[$];
+      logic [11:0] next;
+      longint from;
+      next = 12'(rm.ackd + 1);
+      queue_tl(3, 1);
+      `WAIT_FOR(rm.sent_new == rm.taken.size() && tl_gen_q.size() == 0 && !probe_tx_open, 2000,
+                "three TLPs sent after the bursts")
+      from = cycle;
+      partner.inject_dllp(dllp_acknak(1, rm.ackd));
+      wait_cycles(60);
+      starts_from(from, seqs);
+      require(seqs.size() >= 3 && seqs[0] == next,
+              $sformatf("replay from the model's ACKD_SEQ + 1 = %0d:%s", next, show_seqs(seqs)));
+    end
     partner.acks_on = 1;
     drain();
     require(pk_full_slots > 1000, $sformatf("cycles with eight DLLPs: %0d", pk_full_slots));
