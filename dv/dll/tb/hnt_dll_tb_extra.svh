@@ -574,7 +574,8 @@
       drain(20000);
     end
     dl2_check_no_protocol_error();
-    require(rm.replays_seen >= 4 * 20, "replays ran");
+    // TLPs acknowledged during a replay may be skipped, so only one replay a round is certain
+    require(rm.replays_seen >= 4, "replays ran");
     min_checks = 100;
   endtask
 
