@@ -92,7 +92,7 @@ module hnt_dll_lcrc_tb;
 
   lcrc_vector vectors[$];
   bit gaps;
-  bit slot_junk;  // LCRC slot not zero on input to the inserting instance
+  bit slot_junk;  // junk in the LCRC slot on input to the inserting instance
 
   function automatic logic [DllLaneW-1:0] random_lane_data();
     logic [DllLaneW-1:0] data;
@@ -409,7 +409,8 @@ module hnt_dll_lcrc_tb;
     bad_ends_checked = 0;
     ins_open = -1;
     chk_open = -1;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     clear = 1'b0;
     ins_in_valid = '0;
     ins_in_lane = '0;
