@@ -459,6 +459,9 @@ ruleset ready: boolean; new_len_choice: 0..LongLen; kind: dllp_e; offset: offset
           issued[k2].tag.index := read_index;
           issued[k2].last := read_lane = read_last;
           issued[k2].data := ring[read_lane];
+          if isundefined(ring[read_lane].seq) then
+            error "lane read does not hold what its TLP wrote";
+          end;
           if ring[read_lane].seq != read_cur | ring[read_lane].index != read_index then
             error "lane read does not hold what its TLP wrote";
           end;
