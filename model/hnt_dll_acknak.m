@@ -6,7 +6,7 @@ const
   BufTlps: 4;         -- replay buffer, in TLPs
   IdCount: 16;        -- ghost payload ids, modulo, twice SeqCount to see aliasing
   LinkSlots: 2;       -- packets in flight per channel
-  Sender: 0;          -- the end whose TLPs are checked
+  Sender: 0;          -- the only end that sends TLPs
 
 type
   end_t: 0..1;
