@@ -473,7 +473,8 @@ it in wire order (slots of one cycle in slot order):
   acknowledged at least one TLP, it is progress: REPLAY_NUM clears and
   REPLAY_TIMER restarts (or is reset and held if no TLP is left).
 * A valid Nak also starts a replay of every TLP still unacknowledged. A Nak
-  at ACKD_SEQ acknowledges nothing and replays everything.
+  at ACKD_SEQ acknowledges nothing and replays everything. A Nak that leaves
+  no TLP unacknowledged starts no replay and does not count in REPLAY_NUM.
 * Any other ``s`` is a Data Link Protocol Error. The DLLP is otherwise
   ignored.
 
@@ -485,17 +486,22 @@ Replay
 ~~~~~~
 
 A replay starts on a valid Nak or on REPLAY_TIMER expiry. It increments
-REPLAY_NUM (2 bits) after any clear by the same Nak. When REPLAY_NUM rolls
-over from 3 to 0, the block pulses ``retrain_req`` and REPLAY_NUM Rollover,
-and still performs the replay.
+REPLAY_NUM (2 bits) after any clear by the same Nak, so REPLAY_NUM is 1 after
+a Nak that made progress. Of several Acks and Naks in one cycle, an Ack with
+progress after a Nak leaves REPLAY_NUM at 0 with the replay going ahead. When
+REPLAY_NUM rolls over from 3 to 0, the block pulses ``retrain_req`` and
+REPLAY_NUM Rollover, keeps its state (this is not a link down) and performs
+the replay once the PHY takes beats again.
 
 The replay waits for a TLP in progress on the PHY transmit port to end, then
 sends every TLP unacknowledged at that point, oldest first, each with its
 sequence number, length and LCRC as first sent, at up to two lanes a cycle.
-New TLPs follow once it is done. A TLP acknowledged while the replay runs may
-be skipped if it has not yet started. A Nak that arrives during a replay ends
-that replay after the TLP in progress and starts a new one. No TLP is ever
-sent in part.
+New TLPs follow once it is done, never in the same beat as a replayed TLP. A
+TLP acknowledged while the replay runs is skipped if it has not yet started
+reading, and may still be sent otherwise (also one acknowledged in the cycle
+the replay starts). A Nak or a timer expiry that arrives during a replay ends
+that replay after the TLP in progress and starts a new one from the ACKD_SEQ
+of that time. No TLP is ever sent in part.
 
 REPLAY_TIMER counts cycles while at least one sent TLP is unacknowledged and
 ``phy_recovery`` is low. It holds its value in Recovery. It restarts from 0
@@ -548,14 +554,18 @@ specification, section 3.6.3 (LCRC and Sequence Number (TLP Receiver)):
      - Accepted. NEXT_RCV_SEQ advances, NAK_SCHEDULED clears, an Ack becomes
        due by the AckNak latency rule.
      - none
-   * - Sequence number before NEXT_RCV_SEQ (a duplicate)
-     - Dropped. An Ack for NEXT_RCV_SEQ - 1 is due at once.
+   * - Sequence number before NEXT_RCV_SEQ (a duplicate:
+       ``(NEXT_RCV_SEQ - seq) mod 4096`` in 1 to 2,048)
+     - Dropped. An Ack for NEXT_RCV_SEQ - 1 is due at once, also while
+       NAK_SCHEDULED is set.
      - none
    * - Sequence number after NEXT_RCV_SEQ
      - Dropped. A Nak is scheduled unless NAK_SCHEDULED is set.
      - Bad TLP
 
 Scheduling a Nak sets NAK_SCHEDULED, and the Nak carries NEXT_RCV_SEQ - 1.
+A Nak that is due but not yet sent is replaced by an Ack due at once when the
+missing TLP then arrives and is accepted.
 An Ack carries NEXT_RCV_SEQ - 1 as it is when the Ack is formed. The AckNak
 latency timer runs while at least one accepted TLP has not been covered by an
 Ack, and an Ack becomes due when it reaches ``acknak_limit``. Sending an Ack
