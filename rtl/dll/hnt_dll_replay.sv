@@ -69,6 +69,8 @@ module hnt_dll_replay
   logic                     read_q;  // record data of read_seq_q arrives
   hnt_dll_seq_t             read_seq_q;
   hnt_dll_seq_t             sent_seq_q;  // newest TLP taken whole
+  hnt_dll_seq_t             started_seq_q;  // newest TLP whose start was taken
+  logic                     hold_starts;
   logic                     trigger;
   logic                     replay_start;
   logic                     replay_done;
@@ -78,6 +80,7 @@ module hnt_dll_replay
   hnt_dll_seq_t             ackd_next;
   logic                     progress;
   logic                     nak_valid;
+  logic                     nak_pending;
 
   hnt_dll_replay_acknak u_acknak (
       .clk              (clk),
@@ -90,6 +93,7 @@ module hnt_dll_replay
       .ackd_next_o      (ackd_next),
       .progress_o       (progress),
       .nak_o            (nak_valid),
+      .nak_pending_o    (nak_pending),
       .err_dl_protocol_o(err_dl_protocol_o)
   );
 
@@ -156,7 +160,7 @@ module hnt_dll_replay
 
   assign head        = src_replay_q ? queue_head : new_head;
   assign head_count  = src_replay_q ? NewCountW'(queue_count) : new_count;
-  assign sop_allowed = src_replay_q ? (state_q == RpRun) : (state_q == RpIdle);
+  assign sop_allowed = !hold_starts && (src_replay_q ? (state_q == RpRun) : (state_q == RpIdle));
 
   always_comb begin
     offer[0] = head_count >= NewCountW'(1) &&
@@ -181,6 +185,7 @@ module hnt_dll_replay
   logic         [DllLanes-1:0][    PtrW-1:0] record_wdata;
   logic         [    PtrW-1:0]               wr_ptr_next;
   hnt_dll_seq_t                              sent_seq_next;
+  hnt_dll_seq_t                              started_seq_next;
 
   assign ring_wr = new_pop;
 
@@ -204,7 +209,9 @@ module hnt_dll_replay
       end
     end
     sent_seq_next = seq;
-    wr_ptr_next   = wr_ptr_q + PtrW'(ring_wr[0]) + PtrW'(ring_wr[1]);
+    wr_ptr_next = wr_ptr_q + PtrW'(ring_wr[0]) + PtrW'(ring_wr[1]);
+    started_seq_next = started_seq_q + SeqW'(ring_wr[0] && new_head[0].sop) +
+        SeqW'(ring_wr[1] && new_head[1].sop);
   end
 
   // RECORDS
@@ -271,18 +278,48 @@ module hnt_dll_replay
     end
   end
 
+  // SKIP
+  // A start read from the ring whose TLP is already acknowledged is dropped
+  // with the rest of its read, and the pointer moves to the current tail.
+  // The read issued in the same cycle is dropped when it returns. The start
+  // is skipped only while the tail is current, so the jump never passes an
+  // unacknowledged TLP.
+  logic         [DllLanes-1:0] rd_live;
+  logic                        skip;
+  logic                        drop_q;
+  hnt_dll_seq_t                window_top;
+
+  assign rd_live    = drop_q ? '0 : ring_rd_valid;
+  assign window_top = sent_seq_q - ackd_seq;
+
+  function automatic logic acked(hnt_dll_seq_t seq, hnt_dll_seq_t ackd, hnt_dll_seq_t top);
+    hnt_dll_seq_t offset;
+    offset = seq - ackd - 1'b1;
+    return offset >= top;
+  endfunction
+
   always_comb begin
     hnt_dll_seq_t seq;
-    seq = replay_seq_q;
-    queue_in = ring_rd_lane;
+    seq        = replay_seq_q;
+    queue_in   = ring_rd_lane;
+    queue_push = '0;
+    skip       = 1'b0;
     for (int slot = 0; slot < DllLanes; slot++) begin
-      if (ring_rd_lane[slot].sop) begin
-        queue_in[slot].seq = seq;
-        seq = seq + 1'b1;
+      if (rd_live[slot] && !skip) begin
+        if (ring_rd_lane[slot].sop && state_q == RpRun && !lookup_q && !read_q && acked(
+                seq, ackd_seq, window_top
+            )) begin
+          skip = 1'b1;
+        end else begin
+          queue_push[slot] = !replay_start;
+          if (ring_rd_lane[slot].sop) begin
+            queue_in[slot].seq = seq;
+            seq = seq + 1'b1;
+          end
+        end
       end
     end
     replay_seq_next = seq;
-    queue_push = replay_start ? '0 : ring_rd_valid;
   end
 
   // REPLAY CONTROL
@@ -294,9 +331,22 @@ module hnt_dll_replay
   logic              rollover;
 
   assign unacked = sent_seq_q != ackd_seq;
-  assign expiry = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
+  assign expiry  = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
   // A Nak or an expiry that leaves nothing unacknowledged starts no replay.
-  assign trigger = (nak_valid || expiry) && ackd_next != sent_seq_q;
+  // A TLP still open on the port counts as unacknowledged.
+  assign trigger = (nak_valid || expiry) && ackd_next != started_seq_q;
+
+  // No TLP may start while a Nak is on its way through the Ack/Nak stages or
+  // the timer expires, so the replay follows the TLP in progress when the
+  // Nak arrived and nothing after it.
+  always_comb begin
+    hold_starts = nak_pending || expiry;
+    for (int slot = 0; slot < DllDllpSlots; slot++) begin
+      if (dl_active_i && dllp_i[slot].valid && dllp_i[slot].kind == DllpKindNak) begin
+        hold_starts = 1'b1;
+      end
+    end
+  end
   // The start waits for the ring tail of the current ACKD_SEQ and for the
   // last new lane to be written, which frees the bank ports for reading.
   assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q && !read_q;
@@ -318,8 +368,10 @@ module hnt_dll_replay
       read_seq_q     <= '1;
       read_bank_q    <= 1'b0;
       sent_seq_q     <= '1;
+      started_seq_q  <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
+      drop_q         <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -338,8 +390,10 @@ module hnt_dll_replay
       read_seq_q     <= '1;
       read_bank_q    <= 1'b0;
       sent_seq_q     <= '1;
+      started_seq_q  <= '1;
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
+      drop_q         <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -353,16 +407,17 @@ module hnt_dll_replay
       end else if (out_take_i[0]) begin
         open_q <= !head[0].eop;
       end
-      wr_ptr_q    <= wr_ptr_next;
-      sent_seq_q  <= sent_seq_next;
+      wr_ptr_q      <= wr_ptr_next;
+      sent_seq_q    <= sent_seq_next;
+      started_seq_q <= started_seq_next;
 
       // Tail of the ring
       // The record is read from the registered ACKD_SEQ, which keeps the
       // read mux off the Ack/Nak loop.
-      lookup_q    <= progress;
-      read_q      <= lookup_q;
-      read_seq_q  <= ackd_seq;
-      read_bank_q <= ackd_seq[0];
+      lookup_q      <= progress;
+      read_q        <= lookup_q;
+      read_seq_q    <= ackd_seq;
+      read_bank_q   <= ackd_seq[0];
       if (read_q) begin
         tail_q     <= record_rdata[read_bank_q];
         tail_seq_q <= read_seq_q;
@@ -391,13 +446,14 @@ module hnt_dll_replay
         end
       endcase
 
+      drop_q <= skip && rd_valid != '0;
       if (replay_start) begin
         rd_ptr_q     <= tail_q;
         rd_end_q     <= wr_ptr_q;
         replay_seq_q <= tail_seq_q + 1'b1;
       end else begin
-        rd_ptr_q     <= rd_ptr_q + PtrW'(rd_valid[0]) + PtrW'(rd_valid[1]);
-        replay_seq_q <= queue_push != '0 ? replay_seq_next : replay_seq_q;
+        rd_ptr_q     <= skip ? tail_q : rd_ptr_q + PtrW'(rd_valid[0]) + PtrW'(rd_valid[1]);
+        replay_seq_q <= skip ? tail_seq_q + 1'b1 : replay_seq_next;
       end
 
       // REPLAY_TIMER
