@@ -299,50 +299,58 @@ module hnt_dll_ctl
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); cfg_ack_one_cycle :
-  assert property (cfg_ack_o |=> !cfg_ack_o);
+
+  hnt_dll_state_e state_last;
+  logic           legal_step;
+
+  always_ff @(posedge clk) begin
+    state_last <= state_o;
+  end
+
+  assign legal_step = (state_o == state_last) || (state_o == DlInactive)
+                      || ((state_last == DlInactive) && (state_o inside {DlFeature, DlInit1}))
+                      || ((state_last == DlFeature) && (state_o == DlInit1))
+                      || ((state_last == DlInit1) && (state_o == DlInit2))
+                      || ((state_last == DlInit2) && (state_o == DlActive));
+
+  cfg_ack_one_cycle :
+  assert property (disable iff (!rst_n) cfg_ack_o |=> !cfg_ack_o);
   cfg_ack_after_request :
-  assert property (cfg_ack_o |-> $past(cfg_req_i));
+  assert property (disable iff (!rst_n) cfg_ack_o |-> $past(cfg_req_i));
   cfg_request_ends :
-  assume property (cfg_ack_o |=> !cfg_req_i);
+  assume property (disable iff (!rst_n) cfg_ack_o |=> !cfg_req_i);
   cfg_request_held :
-  assume property (cfg_req_i && !cfg_ack_o |=> cfg_req_i && $stable(cfg_i));
+  assume property (disable iff (!rst_n) cfg_req_i && !cfg_ack_o |=> cfg_req_i && $stable(cfg_i));
   link_down_to_inactive :
-  assert property (!phy_link_up_i |=> state_o == DlInactive);
+  assert property (disable iff (!rst_n) !phy_link_up_i |=> state_o == DlInactive);
   outputs_follow_state :
-  assert property (link_reset_o == (state_o == DlInactive)
-                   && dl_up_o == (state_o inside {DlInit2, DlActive})
-                   && dl_active_o == (state_o == DlActive));
+  assert property (disable iff (!rst_n)
+    link_reset_o == (state_o == DlInactive)
+    && dl_up_o == (state_o inside {DlInit2, DlActive})
+    && dl_active_o == (state_o == DlActive));
   no_link_without_cfg :
-  assert property (!cfg_seen_q |-> state_o == DlInactive);
+  assert property (disable iff (!rst_n) !cfg_seen_q |-> state_o == DlInactive);
   state_steps :
-  assert property (state_o != $past(
-      state_o
-  ) |-> state_o == DlInactive || ($past(
-      state_o
-  ) == DlInactive && state_o inside {DlFeature, DlInit1}) || ($past(
-      state_o
-  ) == DlFeature && state_o == DlInit1) || ($past(
-      state_o
-  ) == DlInit1 && state_o == DlInit2) || ($past(
-      state_o
-  ) == DlInit2 && state_o == DlActive));
+  assert property (disable iff (!rst_n) ##1 legal_step);
   feature_only_if_enabled :
-  assert property (state_o == DlFeature |-> link_feature_en_q);
+  assert property (disable iff (!rst_n) state_o == DlFeature |-> link_feature_en_q);
   scaled_needs_both :
-  assert property (scaled_fc_o |-> link_scaled_en_q && remote_valid_q && remote_q[0]);
+  assert property (disable iff (!rst_n)
+    scaled_fc_o |-> link_scaled_en_q && remote_valid_q && remote_q[0]);
   scaled_low_when_inactive :
-  assert property (state_o == DlInactive |-> !scaled_fc_o);
+  assert property (disable iff (!rst_n) state_o == DlInactive |-> !scaled_fc_o);
   feat_held :
   assert property (disable iff (!rst_n || link_reset_o)
-    feat_valid_o && !feat_taken_i && state_d != DlInactive
-    |=> feat_valid_o && $stable(
+    feat_valid_o && !feat_taken_i && state_d != DlInactive |=> feat_valid_o);
+  feat_body_held :
+  assert property (disable iff (!rst_n || link_reset_o)
+    feat_valid_o && !feat_taken_i && state_d != DlInactive |=> $stable(
       feat_body_o
   ));
   feat_taken_when_valid :
-  assert property (feat_taken_i |-> feat_valid_o);
+  assert property (disable iff (!rst_n) feat_taken_i |-> feat_valid_o);
   feat_only_in_feature :
-  assert property ($rose(feat_valid_o) |-> $past(in_feature));
+  assert property (disable iff (!rst_n) $rose(feat_valid_o) |-> $past(in_feature));
 `endif
 
 endmodule
