@@ -120,8 +120,11 @@ module hnt_dll_tx_mux
         pick[lane] = PickFc;
       end else if (feat_valid_i && !feat_used) begin
         pick[lane] = PickFeat;
-      end else if (slot_avail) begin
-        // replayed or new lanes, never both in one cycle
+      end else if (slot_avail && !(fc_used && fc_high)) begin
+        // Replayed or new lanes, never both in one cycle. No TLP starts
+        // behind a required UpdateFC in its beat, because the flow-control
+        // unit offers the next type of the same update one cycle later and
+        // it must not wait behind a whole TLP.
         pick[lane] = PickTlp;
       end else if (fc_valid_i && !fc_used) begin
         pick[lane] = PickFc;

@@ -236,7 +236,8 @@ module tb_hnt_dll_tx_mux;
       end else if (feat_left) begin
         choice.kind[lane] = KindFeat;
         feat_left = 1'b0;
-      end else if (slot_ok) begin
+      end else if (slot_ok && !(fc_first && !fc_left)) begin
+        // no start behind a required UpdateFC in its beat
         choice.kind[lane] = KindTlp;
       end else if (fc_left) begin
         choice.kind[lane] = KindFc;
@@ -265,6 +266,10 @@ module tb_hnt_dll_tx_mux;
     hnt_dll_seq_t       seq[DllLanes];
     logic [TlpLenW-1:0] len[DllLanes];
   } beat_t;
+
+  function automatic logic [DllLanes-1:0] take_bits(int taken);
+    return (taken == 0) ? 2'b00 : (taken == 1) ? 2'b01 : 2'b11;
+  endfunction
 
   function automatic beat_t beat_of(choice_t choice);
     beat_t beat;
@@ -406,7 +411,9 @@ module tb_hnt_dll_tx_mux;
       expect_beat = beat_of(choice);
       other_beat = beat_of(early);
       used = choice;
-      if (other_ok && (fc_taken && !(choice.kind[0] == KindFc || choice.kind[1] == KindFc))) begin
+      if (other_ok && fc_taken && tlp_take === take_bits(
+              early.taken
+          ) && (early.kind[0] == KindFc || early.kind[1] == KindFc)) begin
         used = early;
         fc_early_count++;
       end
