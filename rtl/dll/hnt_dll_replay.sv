@@ -81,6 +81,7 @@ module hnt_dll_replay
   logic                     progress;
   logic                     nak_valid;
   logic                     nak_pending;
+  logic                     nak_counted;
 
   hnt_dll_replay_acknak u_acknak (
       .clk              (clk),
@@ -89,11 +90,13 @@ module hnt_dll_replay
       .dl_active_i      (dl_active_i),
       .dllp_i           (dllp_i),
       .sent_seq_i       (sent_seq_q),
+      .started_seq_i    (started_seq_q),
       .ackd_seq_o       (ackd_seq),
       .ackd_next_o      (ackd_next),
       .progress_o       (progress),
       .nak_o            (nak_valid),
       .nak_pending_o    (nak_pending),
+      .nak_counted_o    (nak_counted),
       .err_dl_protocol_o(err_dl_protocol_o)
   );
 
@@ -328,6 +331,7 @@ module hnt_dll_replay
   logic              expiry;
   logic [       1:0] replay_num_q;
   logic [       1:0] replay_num_base;
+  logic              replay_counts;
   logic              rollover;
 
   assign unacked = sent_seq_q != ackd_seq;
@@ -353,7 +357,13 @@ module hnt_dll_replay
   assign replay_done = state_q == RpRun && rd_left == '0 && ring_rd_valid == '0 &&
       queue_count == '0;
   assign replay_num_base = progress ? 2'd0 : replay_num_q;
-  assign rollover = trigger && !(state_q == RpWait && !progress) && replay_num_base == 2'd3;
+  // Slots count in order: a Nak counts unless a later slot of its cycle makes
+  // progress, and an expiry counts after the slots. A trigger that finds a
+  // replay already pending joins it and is not counted again, unless it made
+  // progress first.
+  assign replay_counts = (nak_counted || (expiry && ackd_next != started_seq_q)) &&
+      !(state_q == RpWait && !progress);
+  assign rollover = replay_counts && replay_num_base == 2'd3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,9 +474,7 @@ module hnt_dll_replay
       end
 
       // REPLAY_NUM
-      // A trigger that finds a replay already pending joins it and is not
-      // counted again, unless it made progress first.
-      if (trigger && !(state_q == RpWait && !progress)) begin
+      if (replay_counts) begin
         replay_num_q <= replay_num_base + 1'b1;
       end else begin
         replay_num_q <= replay_num_base;

@@ -2,31 +2,34 @@
 module hnt_dll_replay_acknak
   import hnt_dll_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             link_reset_i,
-    input  logic                             dl_active_i,
-    input  hnt_dll_dllp_t [DllDllpSlots-1:0] dllp_i,
-    input  hnt_dll_seq_t                     sent_seq_i,        // newest TLP sent whole
-    output hnt_dll_seq_t                     ackd_seq_o,
-    output hnt_dll_seq_t                     ackd_next_o,
-    output logic                             progress_o,
-    output logic                             nak_o,
-    output logic                             nak_pending_o,     // a Nak slot in the state stage
-    output logic                             err_dl_protocol_o
+    input logic clk,
+    input logic rst_n,
+    input logic link_reset_i,
+    input logic dl_active_i,
+    input hnt_dll_dllp_t [DllDllpSlots-1:0] dllp_i,
+    input hnt_dll_seq_t sent_seq_i,  // newest TLP sent whole
+    input hnt_dll_seq_t started_seq_i,  // newest TLP started
+    output hnt_dll_seq_t ackd_seq_o,
+    output hnt_dll_seq_t ackd_next_o,
+    output logic progress_o,
+    output logic nak_o,
+    output logic nak_pending_o,  // a Nak slot in the state stage
+    output logic nak_counted_o,  // a replaying Nak after the last progress
+    output logic err_dl_protocol_o
 );
 
   localparam int unsigned Slots = DllDllpSlots;
 
   // SLOT STAGE
-  // Whether one number lies at or after another depends on the slots alone
-  // in_window the unacknowledged window, which is under 2,048, so the pairwise
-  // order is registered here and only the window check is left for the
-  // state stage.
+  // Inside the unacknowledged window, which is under 2,048, whether one
+  // number lies at or after another depends on the slots alone. The pairwise
+  // order and equality are registered here, and only the window check is
+  // left for the state stage.
   logic         [Slots-1:0]            act_q;
   logic         [Slots-1:0]            nak_q;
   hnt_dll_seq_t [Slots-1:0]            seq_q;
   logic         [Slots-1:0][Slots-1:0] after_q;  // after_q[j][k]: slot j at or after slot k
+  logic         [Slots-1:0][Slots-1:0] same_q;  // same_q[j][k]: slot j equal to slot k
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,6 +48,7 @@ module hnt_dll_replay_acknak
   end
 
   logic [Slots-1:0][Slots-1:0] after;
+  logic [Slots-1:0][Slots-1:0] same;
 
   always_comb begin
     hnt_dll_seq_t distance;
@@ -52,6 +56,7 @@ module hnt_dll_replay_acknak
       for (int other = 0; other < Slots; other++) begin
         distance = dllp_i[slot].seq - dllp_i[other].seq;
         after[slot][other] = !distance[SeqW-1];
+        same[slot][other] = distance == '0;
       end
     end
   end
@@ -61,6 +66,7 @@ module hnt_dll_replay_acknak
       seq_q[slot] <= dllp_i[slot].seq;
     end
     after_q <= after;
+    same_q  <= same;
   end
 
   // STATE STAGE
@@ -98,6 +104,34 @@ module hnt_dll_replay_acknak
     end
   end
 
+  // REPLAY_NUM EVENTS
+  // A slot makes progress when it moves ACKD_SEQ past every valid slot
+  // before it. A Nak counts for REPLAY_NUM when it leaves a TLP outstanding
+  // and no later slot of the cycle makes progress, which clears the count.
+  logic [Slots-1:0] advances;
+  logic [Slots-1:0] replays;
+
+  always_comb begin
+    logic later;
+    for (int slot = 0; slot < Slots; slot++) begin
+      advances[slot] = valid[slot] && moves[slot];
+      for (int other = 0; other < slot; other++) begin
+        if (valid[other] && same_q[slot][other]) begin
+          advances[slot] = 1'b0;
+        end
+      end
+      replays[slot] = valid[slot] && nak_q[slot] && seq_q[slot] != started_seq_i;
+    end
+    nak_counted_o = 1'b0;
+    later = 1'b0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (replays[slot] && !later) begin
+        nak_counted_o = 1'b1;
+      end
+      later = later || advances[slot];
+    end
+  end
+
   assign progress_o    = (valid & moves) != '0;
   assign nak_o         = (valid & nak_q) != '0;
   assign nak_pending_o = (act_q & nak_q) != '0;
@@ -126,6 +160,8 @@ module hnt_dll_replay_acknak
   assert property (SeqW'(ackd_next_o - ackd_q) <= window);
   progress_moves_ackd :
   assert property (progress_o == (ackd_next_o != ackd_q));
+  progress_has_a_slot :
+  assert property (progress_o == (advances != '0));
 `endif
 
 endmodule

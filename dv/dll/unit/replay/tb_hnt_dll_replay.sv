@@ -763,6 +763,63 @@ module tb_hnt_dll_replay;
     step();
   endtask
 
+  // REPLAY_NUM in slot order: Naks without progress count to the rollover, a
+  // Nak followed by an Ack with progress in its cycle leaves it at zero, and
+  // a Nak that makes progress counts its own replay only.
+  task automatic send_slots(int first_kind, int first_seq, int second_kind, int second_seq);
+    hnt_dll_dllp_t [DllDllpSlots-1:0] slots;
+    slots = '0;
+    slots[0].valid = 1'b1;
+    slots[0].kind = hnt_dll_dllp_kind_e'(first_kind);
+    slots[0].seq = SeqW'(first_seq);
+    if (second_kind >= 0) begin
+      slots[3].valid = 1'b1;
+      slots[3].kind  = hnt_dll_dllp_kind_e'(second_kind);
+      slots[3].seq   = SeqW'(second_seq);
+    end
+    forced_slots = slots;
+    forced = 1'b1;
+    repeat (120) step();
+  endtask
+
+  task automatic expect_rollovers(int count, string when);
+    if (rollover_count != count) begin
+      fail($sformatf("%0d rollovers %s, expected %0d", rollover_count, when, count));
+    end
+  endtask
+
+  task automatic run_replay_num();
+    acks_on = 1'b0;
+    cfg.replay_limit = 16'hffff;
+    tlp_budget = 40;
+    repeat (400) step();
+    rollover_count = 0;
+    for (int round = 1; round <= 4; round++) begin
+      send_slots(DllpKindNak, ackd - 1, -1, 0);
+      expect_rollovers(round == 4 ? 1 : 0, $sformatf("after %0d Naks without progress", round));
+    end
+    for (int round = 0; round < 6; round++) begin
+      send_slots(DllpKindNak, ackd - 1, DllpKindAck, ackd);
+      expect_rollovers(1, "after Naks each followed by an Ack with progress");
+    end
+    for (int round = 1; round <= 4; round++) begin
+      send_slots(DllpKindNak, ackd - 1, -1, 0);
+      expect_rollovers(round == 4 ? 2 : 1, $sformatf(
+                       "after %0d Naks behind an Ack with progress", round));
+    end
+    for (int round = 0; round < 6; round++) begin
+      send_slots(DllpKindNak, ackd, -1, 0);
+      expect_rollovers(2, "after Naks with progress");
+    end
+    for (int round = 1; round <= 3; round++) begin
+      send_slots(DllpKindNak, ackd - 1, -1, 0);
+      expect_rollovers(round == 3 ? 3 : 2, $sformatf(
+                       "after %0d Naks behind a Nak with progress", round));
+    end
+    acks_on = 1'b1;
+    drain(20000);
+  endtask
+
   // No Acks, TLPs of the largest size at MPS 512 (17 lanes): the ring takes
   // exactly floor(512 / 17) = 30 of them before start_ok stays low.
   task automatic run_ring_fill();
@@ -852,6 +909,7 @@ module tb_hnt_dll_replay;
       "link_reset": run_reset(1'b0);
       "core_reset": run_reset(1'b1);
       "ring_fill": run_ring_fill();
+      "replay_num": run_replay_num();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
