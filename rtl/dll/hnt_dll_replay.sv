@@ -282,14 +282,17 @@ module hnt_dll_replay
   end
 
   // SKIP
-  // A start read from the ring whose TLP is already acknowledged is dropped
-  // with the rest of its read, and the pointer moves to the current tail.
-  // The read issued in the same cycle is dropped when it returns. The start
-  // is skipped only while the tail is current, so the jump never passes an
-  // unacknowledged TLP.
+  // A TLP already acknowledged when its start lane returns from the ring is
+  // dropped lane by lane as it returns. When the tail is current, the
+  // pointer also jumps to it, and the read issued in the same cycle is
+  // dropped when it returns. A jump from a stale tail could only lead back
+  // to acknowledged TLPs, so it waits.
   logic         [DllLanes-1:0] rd_live;
-  logic                        skip;
-  logic                        drop_q;
+  logic         [DllLanes-1:0] keep;
+  logic                        skip;  // jump to the tail
+  logic                        drop_q;  // read in flight dropped by a jump
+  logic                        dropping_q;  // lanes of an acknowledged TLP returning
+  logic                        dropping_next;
   hnt_dll_seq_t                window_top;
 
   assign rd_live    = drop_q ? '0 : ring_rd_valid;
@@ -302,27 +305,35 @@ module hnt_dll_replay
   endfunction
 
   always_comb begin
-    hnt_dll_seq_t seq;
-    seq        = replay_seq_q;
-    queue_in   = ring_rd_lane;
-    queue_push = '0;
-    skip       = 1'b0;
+    hnt_dll_seq_t  seq;
+    hnt_dll_lane_t lane;
+    seq           = replay_seq_q;
+    dropping_next = dropping_q;
+    skip          = 1'b0;
+    keep          = '0;
     for (int slot = 0; slot < DllLanes; slot++) begin
+      lane = ring_rd_lane[slot];
       if (rd_live[slot] && !skip) begin
-        if (ring_rd_lane[slot].sop && state_q == RpRun && !lookup_q && !read_q && acked(
-                seq, ackd_seq, window_top
-            )) begin
-          skip = 1'b1;
-        end else begin
-          queue_push[slot] = !replay_start;
-          if (ring_rd_lane[slot].sop) begin
-            queue_in[slot].seq = seq;
-            seq = seq + 1'b1;
-          end
+        if (lane.sop) begin
+          lane.seq      = seq;
+          dropping_next = acked(seq, ackd_seq, window_top);
+          seq           = seq + 1'b1;
+          skip          = dropping_next && state_q == RpRun && !lookup_q && !read_q;
         end
+        keep[slot] = !dropping_next && !replay_start;
       end
+      queue_in[slot] = lane;
     end
     replay_seq_next = seq;
+
+    // lanes kept go to the queue as a prefix
+    queue_push = '0;
+    if (keep[0]) begin
+      queue_push = {keep[1], 1'b1};
+    end else if (keep[1]) begin
+      queue_push  = 2'b01;
+      queue_in[0] = queue_in[1];
+    end
   end
 
   // REPLAY CONTROL
@@ -382,6 +393,7 @@ module hnt_dll_replay
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
       drop_q         <= 1'b0;
+      dropping_q     <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -404,6 +416,7 @@ module hnt_dll_replay
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
       drop_q         <= 1'b0;
+      dropping_q     <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -457,6 +470,7 @@ module hnt_dll_replay
       endcase
 
       drop_q <= skip && rd_valid != '0;
+      dropping_q <= !replay_start && !skip && dropping_next;
       if (replay_start) begin
         rd_ptr_q     <= tail_q;
         rd_end_q     <= wr_ptr_q;
