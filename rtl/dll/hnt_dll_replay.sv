@@ -362,11 +362,13 @@ module hnt_dll_replay
       end
     end
   end
+
   // The start waits for the ring tail of the current ACKD_SEQ and for the
   // last new lane to be written, which frees the bank ports for reading.
   assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q && !read_q;
   assign replay_done = state_q == RpRun && rd_left == '0 && ring_rd_valid == '0 &&
       queue_count == '0;
+
   assign replay_num_base = progress ? 2'd0 : replay_num_q;
   // Slots count in order: a Nak counts unless a later slot of its cycle makes
   // progress, and an expiry counts after the slots. A trigger that finds a
