@@ -935,6 +935,21 @@ module hnt_dll_tb;
   endfunction
 
   // The block's receive decisions for the beat and DLLPs it samples now
+  // Faults sampled in the last 10 cycles. A link down or reset may clear them
+  // inside the block's pipeline before they are decided, so their events may
+  // be missing.
+  typedef struct {
+    longint      when;
+    int unsigned bit_index;
+  } recent_event_t;
+  recent_event_t recent_events[$];
+  int unsigned   event_slack[NumDllErr];
+
+  function automatic void events_at_reset();
+    foreach (recent_events[k]) event_slack[recent_events[k].bit_index]++;
+    recent_events.delete();
+  endfunction
+
   function automatic void phy_rx_predict();
     bit bad_tlp;
     bit bad_dllp;
@@ -946,6 +961,9 @@ module hnt_dll_tb;
     if (phy_rx_valid) begin
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (pk_start[lane] != null) begin
+          if (trace)
+            $display("%0d PHY start of seq %0d in lane %0d (%0d DWs)", cycle, pk_start[lane].seq, lane,
+                     pk_start[lane].dws.size());
           if (fc_link_up) begin
             rx_expect e;
             e = new();
@@ -957,6 +975,9 @@ module hnt_dll_tb;
         end
         if (pk_end[lane] != null) begin
           if (pred_cur != null && pred_cur.wire_item == pk_end[lane]) begin
+            if (trace)
+              $display("%0d PHY end of seq %0d in lane %0d (bad %0d, compare %0d), NEXT_RCV_SEQ %0d", cycle,
+                       pk_end[lane].seq, lane, pk_end[lane].bad, pred_cur.compare, rm.rx_next);
             rm.nak_new = 0;
             if (rm.rx_decide(pred_cur)) bad_tlp = 1;
             if (rm.nak_new && nak_wait_since == 0) begin
@@ -997,9 +1018,16 @@ module hnt_dll_tb;
       end
       fc_model_dllp(d);
     end
+    if (trace && (bad_tlp || bad_dllp || protocol))
+      $display("%0d expect events: Bad TLP %0d, Bad DLLP %0d, DL protocol %0d (fc_link_up %0d)", cycle, bad_tlp,
+               bad_dllp, protocol, fc_link_up);
     if (bad_tlp) rm.exp_err[DllErrBadTlp]++;
     if (bad_dllp) rm.exp_err[DllErrBadDllp]++;
     if (protocol) rm.exp_err[DllErrDlProtocol]++;
+    if (bad_tlp) recent_events.push_back('{when: cycle, bit_index: DllErrBadTlp});
+    if (bad_dllp) recent_events.push_back('{when: cycle, bit_index: DllErrBadDllp});
+    if (protocol) recent_events.push_back('{when: cycle, bit_index: DllErrDlProtocol});
+    while (recent_events.size() > 0 && recent_events[0].when + 10 < cycle) void'(recent_events.pop_front());
   endfunction
 
   // ====================================================================
@@ -1138,6 +1166,7 @@ module hnt_dll_tb;
       rm.fail($sformatf("Bad TLP at cycle %0d has no Nak or Ack after 300 cycles", nak_wait_since));
     end
     for (int b = 0; b < NumDllErr; b++) if (err_event[b]) rm.seen_err[b]++;
+    if (trace && err_event != 0) $display("%0d err_event %b", cycle, err_event);
     if (err_event[DllErrReplayTimeout]) timeout_cycles.push_back(cycle);
     if (err_event[DllErrReplayRollover]) rollover_cycles.push_back(cycle);
     if (retrain_req) begin
@@ -1178,6 +1207,7 @@ module hnt_dll_tb;
     if (!fc_link_up && up_q) begin
       // Link down: the epoch ends after this cycle's closing beat
       foreach (rm.rx_q[k]) rm.rx_q[k].either = 1;
+      events_at_reset();
       link_down_cycle = cycle;
       counted_floor = 0;
       update_reset();
@@ -1440,6 +1470,7 @@ module hnt_dll_tb;
 
   // Testbench state that a reset of the block ends
   function automatic void tb_reset_state();
+    events_at_reset();
     rm.new_epoch();
     rm.rx_q.delete();
     counted_floor = 0;
@@ -1527,8 +1558,9 @@ module hnt_dll_tb;
     foreach (exact[k]) begin
       int unsigned b;
       b = exact[k];
-      if (rm.seen_err[b] != rm.exp_err[b])
-        rm.fail($sformatf("error event %0d pulsed %0d times, expected %0d", b, rm.seen_err[b], rm.exp_err[b]));
+      if (rm.seen_err[b] > rm.exp_err[b] || rm.seen_err[b] + event_slack[b] < rm.exp_err[b])
+        rm.fail($sformatf("error event %0d pulsed %0d times, expected %0d (%0d of them just before a link down or reset)",
+                          b, rm.seen_err[b], rm.exp_err[b], event_slack[b]));
     end
     if (expect_no_timeout && rm.seen_err[DllErrReplayTimeout] != 0)
       rm.fail($sformatf("%0d Replay Timer Timeouts with every Ack delivered", rm.seen_err[DllErrReplayTimeout]));
