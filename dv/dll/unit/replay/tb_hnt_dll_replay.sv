@@ -52,7 +52,7 @@ module tb_hnt_dll_replay;
   );
 
   initial clk = 1'b0;
-  always #1 clk = !clk;
+  always #5 clk = !clk;
 
   // TEST KNOBS
   string test_name;
@@ -193,11 +193,17 @@ module tb_hnt_dll_replay;
   int rollover_count;
   int error_events;
   int max_unacked;
+  int skipped_tlps;
   int stop_cycles;
   int closed_cycles;
 
   function automatic int unacked();
     return sent - ackd;
+  endfunction
+
+  // TLPs started on the port and not acknowledged, the one open included
+  function automatic int outstanding();
+    return next_new - ackd;
   endfunction
 
   task automatic wire_lane(hnt_dll_lane_t lane, bit replay);
@@ -216,7 +222,20 @@ module tb_hnt_dll_replay;
         if (index >= sent || index < sent - 600) begin
           fail($sformatf("replayed sequence %0d not among the sent TLPs", lane.seq));
         end
-        if (!(prev_replay && index == prev_index + 1)) begin
+        if (owed && cycle >= owed_from) begin
+          // the first start after a trigger begins the replay it asked for,
+          // at the oldest outstanding TLP, not the next of a running replay
+          if (index > ackd) begin
+            fail($sformatf(
+                 "replay after a trigger goes on at %0d, oldest outstanding %0d", index, ackd));
+          end
+          while (trigger_times.size() > 0 && trigger_times[0] <= cycle) begin
+            void'(trigger_times.pop_front());
+          end
+        end else if (prev_replay && index > prev_index + 1 && index <= ackd) begin
+          // acknowledged TLPs skipped inside the replay
+          skipped_tlps += index - prev_index - 1;
+        end else if (!(prev_replay && index == prev_index + 1)) begin
           // a new replay run, or a restart
           if (trigger_times.size() == 0 || trigger_times[0] > cycle) begin
             fail($sformatf("replay of %0d with no trigger", lane.seq));
@@ -247,7 +266,7 @@ module tb_hnt_dll_replay;
           fail($sformatf("replay ended at %0d before the newest sent TLP %0d", prev_index, sent - 1
                ));
         end
-        if (owed && cycle >= owed_from && unacked() > 0) begin
+        if (owed && cycle >= owed_from && outstanding() > 0) begin
           fail("new TLP while a replay is owed");
         end
         next_new++;
@@ -398,21 +417,23 @@ module tb_hnt_dll_replay;
   // TIMER BOUND
   // REPLAY_TIMER may expire only after replay_limit counting cycles since
   // the last progress or trigger.
-  longint                           timer_count;
-  int                               last_ackd;
-  bit                               timer_reset                                    [AckLatency];
+  longint timer_count;
+  longint timer_hist[3];  // timer_count after the last steps
+  int unacked_hist[2];  // unacknowledged TLPs after them
+  int last_ackd;
+  bit timer_reset[AckLatency];
 
   // CYCLE
   hnt_dll_dllp_t [DllDllpSlots-1:0] forced_slots;  // sent by the next step instead
-  bit                               forced;
+  bit forced;
   hnt_dll_dllp_t [DllDllpSlots-1:0] slots_next;
-  logic          [    DllLanes-1:0] frame_valid;
-  hnt_dll_lane_t [    DllLanes-1:0] frame_lane;
-  logic          [    DllLanes-1:0] take_next;
-  bit                               slot_err;
-  bit                               slot_nak;
-  bit                               running;
-  bit                               recovery_hold;
+  logic [DllLanes-1:0] frame_valid;
+  hnt_dll_lane_t [DllLanes-1:0] frame_lane;
+  logic [DllLanes-1:0] take_next;
+  bit slot_err;
+  bit slot_nak;
+  bit running;
+  bit recovery_hold;
 
   task automatic model_reset();
     tlps.delete();
@@ -435,7 +456,9 @@ module tb_hnt_dll_replay;
     owed_idle = 0;
     trigger_times.delete();
     timer_count = 0;
-    last_ackd   = 0;
+    last_ackd = 0;
+    timer_hist = '{default: 0};
+    unacked_hist = '{default: 0};
     for (int stage = 0; stage < AckLatency; stage++) begin
       timer_reset[stage] = 1'b0;
     end
@@ -446,8 +469,8 @@ module tb_hnt_dll_replay;
   endtask
 
   // A Nak or expiry that leaves nothing unacknowledged starts no replay.
-  task automatic trigger(longint from);
-    if (unacked() > 0) begin
+  task automatic trigger(longint from, bit outstanding);
+    if (outstanding) begin
       trigger_times.push_back(from);
       owed      = 1'b1;
       owed_from = from;
@@ -463,6 +486,10 @@ module tb_hnt_dll_replay;
     if (!running) begin
       return;
     end
+    cycle_body();
+  endtask
+
+  task automatic cycle_body();
 
     // Outputs of the Ack/Nak pipeline
     if (ackd_seq !== SeqW'(expect_ackd[AckLatency-1] - 1)) begin
@@ -481,11 +508,12 @@ module tb_hnt_dll_replay;
     end
     if (err_timeout) begin
       timeout_count++;
-      if (timer_count + 2 < longint'(cfg.replay_limit)) begin
+      // the expiry was decided a cycle ago, on the state the unit had then
+      if (timer_hist[1] + 2 < longint'(cfg.replay_limit)) begin
         fail($sformatf(
-             "REPLAY_TIMER expired after %0d cycles, limit %0d", timer_count, cfg.replay_limit));
+             "REPLAY_TIMER expired after %0d cycles, limit %0d", timer_hist[1], cfg.replay_limit));
       end
-      trigger(cycle);
+      trigger(cycle, unacked_hist[1] > 0);
       timer_count = 0;
     end
     if (err_rollover) begin
@@ -495,7 +523,7 @@ module tb_hnt_dll_replay;
       end
     end
 
-    if (unacked() == 0) begin
+    if (outstanding() == 0) begin
       owed = 1'b0;
     end
     if (unacked() > max_unacked) begin
@@ -512,6 +540,17 @@ module tb_hnt_dll_replay;
       timer_count++;
     end
 
+    // Ack/Nak slots of this cycle, driven first because the unit holds
+    // back new starts in the cycle a Nak is on its input
+    if (forced) begin
+      slots_next = forced_slots;
+      forced     = 1'b0;
+    end else begin
+      partner_cycle(slots_next);
+    end
+    dllp = slots_next;
+    #1;
+
     // Mux takes of this cycle
     mux_cycle(take_next);
     out_take = take_next;
@@ -521,18 +560,11 @@ module tb_hnt_dll_replay;
       end
     end
 
-    // Ack/Nak slots of this cycle
+    // The slots act on the state after this cycle's takes
     for (int stage = AckLatency - 1; stage > 0; stage--) begin
       expect_ackd[stage] = expect_ackd[stage-1];
       expect_err[stage]  = expect_err[stage-1];
     end
-    if (forced) begin
-      slots_next = forced_slots;
-      forced     = 1'b0;
-    end else begin
-      partner_cycle(slots_next);
-    end
-    dllp = slots_next;
     apply_slots(slots_next, slot_err, slot_nak);
     expect_ackd[0] = ackd;
     expect_err[0]  = slot_err;
@@ -546,8 +578,9 @@ module tb_hnt_dll_replay;
         $display("[%0d] nak applied, ackd %0d sent %0d", cycle, ackd, sent);
       end
       nak_count++;
-      // the unit stops offering new starts two cycles after the slot
-      trigger(cycle + 2);
+      // no new start may follow a Nak, counted from its own cycle, and a TLP
+      // open on the port counts as outstanding
+      trigger(cycle, outstanding() > 0);
     end
 
     // New lanes
@@ -566,6 +599,13 @@ module tb_hnt_dll_replay;
       recovery_hold = !recovery_hold;
     end
     phy_recovery = recovery_hold;
+
+    // State of the last cycles, as the unit decides on it one cycle later
+    timer_hist[2] = timer_hist[1];
+    timer_hist[1] = timer_hist[0];
+    timer_hist[0] = timer_count;
+    unacked_hist[1] = unacked_hist[0];
+    unacked_hist[0] = outstanding();
   endtask
 
   task automatic quiet_inputs();
@@ -576,16 +616,35 @@ module tb_hnt_dll_replay;
   endtask
 
   // LINK RESET
-  task automatic do_link_reset(int cycles);
+  // A reset of the link (link_reset) or of the unit (rst_n) in mid-traffic.
+  // The first cycle after it carries an Ack and a Nak at ACKD_SEQ, which are
+  // valid and start nothing.
+  task automatic do_reset(int cycles, bit core);
+    hnt_dll_dllp_t [DllDllpSlots-1:0] slots;
     running = 1'b0;
     @(negedge clk);
-    link_reset = 1'b1;
+    if (core) begin
+      rst_n = 1'b0;
+    end else begin
+      link_reset = 1'b1;
+    end
     quiet_inputs();
     repeat (cycles) @(negedge clk);
+    rst_n      = 1'b1;
     link_reset = 1'b0;
     model_reset();
+    slots = '0;
+    slots[0].valid = 1'b1;
+    slots[0].kind = DllpKindAck;
+    slots[0].seq = '1;
+    slots[1].valid = 1'b1;
+    slots[1].kind = DllpKindNak;
+    slots[1].seq = '1;
+    forced_slots = slots;
+    forced = 1'b1;
     cycle++;
     running = 1'b1;
+    cycle_body();
   endtask
 
   // DRAIN
@@ -724,10 +783,12 @@ module tb_hnt_dll_replay;
   endtask
 
   // Link reset in mid-traffic, then traffic again from sequence 0.
-  task automatic run_link_reset();
-    tlp_budget = 1000000;
-    repeat ($urandom_range(200, 600)) step();
-    do_link_reset($urandom_range(1, 5));
+  task automatic run_reset(bit core);
+    for (int round = 0; round < 3; round++) begin
+      tlp_budget = 1000000;
+      repeat ($urandom_range(200, 600)) step();
+      do_reset($urandom_range(1, 5), core);
+    end
     tlp_budget = 80;
     while (generated < tlp_budget) begin
       step();
@@ -748,6 +809,7 @@ module tb_hnt_dll_replay;
     rollover_count = 0;
     error_events = 0;
     max_unacked = 0;
+    skipped_tlps = 0;
     stop_cycles = 0;
     closed_cycles = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -787,7 +849,8 @@ module tb_hnt_dll_replay;
       "recovery": run_recovery();
       "idle": run_idle();
       "nak_at_ackd": run_nak_at_ackd();
-      "link_reset": run_link_reset();
+      "link_reset": run_reset(1'b0);
+      "core_reset": run_reset(1'b1);
       "ring_fill": run_ring_fill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
@@ -797,13 +860,14 @@ module tb_hnt_dll_replay;
         new_tlps, replayed_tlps, nak_count, timeout_count, rollover_count, error_events);
     $display("%0d cycles, at most %0d TLPs unacknowledged, lane_stop in %0d, start_ok low in %0d",
              cycle, max_unacked, stop_cycles, closed_cycles);
+    $display("%0d TLPs skipped inside replays", skipped_tlps);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
   initial begin
-    #20000000;
+    #100000000;
     $fatal(1, "watchdog");
   end
 

@@ -2,9 +2,10 @@
 module tb_hnt_dll_rx_check;
   import hnt_dll_pkg::*;
 
-  // Cycles from a TLP end at the unit input to the receive state and events it
-  // changes, and the most a TL end beat may follow that input beat.
-  localparam int StateLatency = 1;
+  // A TLP end at the unit input is decided in the next cycle (the framing
+  // stage lies between), and its state and events show one cycle later. A TL
+  // end beat may follow the input beat by the specification's 8 cycles less
+  // the LCRC unit's latency.
   localparam int MaxTlEndDelay = 8 - LcrcLatency;
   localparam int LaneDw = DllLaneDw;
   localparam int MaxCycles = 2000000;
@@ -240,19 +241,23 @@ module tb_hnt_dll_rx_check;
 
   // MODEL STATE
   // The receive state seen at the outputs in the present cycle.
-  logic        [11:0] m_nrs;
-  bit                 m_nak_scheduled;
-  bit                 m_pending;
-  int unsigned        m_timer;
-  bit                 m_ack_due;
-  bit                 m_nak_due;
-  bit                 m_accepted;
-  bit                 m_bad_tlp;
-  tlp_c               m_rcvd                                                [$];
-  logic        [11:0] m_nrs_work;  // state between the two ends of one beat
-  bit                 m_nak_work;
+  logic [11:0] m_nrs;
+  bit m_nak_scheduled;
+  bit m_pending;
+  int unsigned m_timer;
+  bit m_ack_due;
+  bit m_nak_due;
+  bit m_accepted;
+  bit m_bad_tlp;
+  tlp_c m_rcvd[$];
+  logic [11:0] m_nrs_work;  // state between the two ends of one beat
+  bit m_nak_work;
+  bit m_nak_waiting;  // a Nak due and not yet sent
+  bit m_nak_replaced;
+  tlp_c ends_waiting[$];  // decided next cycle
 
   task automatic model_reset();
+    ends_waiting    = {};
     m_nrs           = '0;
     m_nak_scheduled = 1'b0;
     m_pending       = 1'b0;
@@ -281,6 +286,7 @@ module tb_hnt_dll_rx_check;
   int unsigned n_lcrc_lane;
   int unsigned n_lcrc_next_beat;
   int unsigned n_acks;
+  int unsigned n_replaced;
   int unsigned n_naks;
   int unsigned n_closes;
   int unsigned n_link_resets;
@@ -328,10 +334,17 @@ module tb_hnt_dll_rx_check;
     if (tlp.crc_bad || (back != 0 && back > 2048)) begin
       bad = 1'b1;
       nak = !m_nak_work;
+      if (nak) m_nak_waiting = 1'b1;
       m_nak_work = 1'b1;
       n_bad++;
     end else if (back == 0) begin
+      // A Nak not yet sent gives way to an Ack now that the TLP is in.
       accepted = 1'b1;
+      if (m_nak_waiting) begin
+        m_nak_replaced = 1'b1;
+        n_replaced++;
+      end
+      m_nak_waiting = 1'b0;
       m_nrs_work++;
       m_nak_work = 1'b0;
       n_accepted++;
@@ -348,7 +361,6 @@ module tb_hnt_dll_rx_check;
     bit   any_accept;
     bit   any_dup;
     bit   any_bad;
-    bit   any_nak;
     bit   covered;
     int   ends;
     tlp_c accepted_now[$];
@@ -384,14 +396,38 @@ module tb_hnt_dll_rx_check;
 
     check_tl();
 
-    // Next state from this cycle's inputs
-    m_nrs_work = m_nrs;
-    m_nak_work = m_nak_scheduled;
-    any_accept = 1'b0;
-    any_dup    = 1'b0;
-    any_bad    = 1'b0;
-    any_nak    = 1'b0;
-    ends       = 0;
+    // Ends that entered in the last cycle are decided now, against the Ack and
+    // Nak sent in this cycle, unless the link resets now.
+    m_nrs_work     = m_nrs;
+    m_nak_work     = m_nak_scheduled;
+    m_nak_waiting  = m_nak_due && !nak_sent;
+    m_nak_replaced = 1'b0;
+    any_accept     = 1'b0;
+    any_dup        = 1'b0;
+    any_bad        = 1'b0;
+    ends           = 0;
+    if (rst_n && !link_reset) begin
+      foreach (ends_waiting[index]) begin
+        tlp_c tlp;
+        bit   accepted;
+        bit   dup;
+        bit   bad;
+        bit   nak;
+        tlp = ends_waiting[index];
+        if (tlp.killed) continue;
+        decide(tlp, accepted, dup, bad, nak);
+        tlp.decided  = 1'b1;
+        tlp.accepted = accepted;
+        any_accept |= accepted;
+        any_dup |= dup;
+        any_bad |= bad;
+        if (accepted) accepted_now.push_back(tlp);
+        ends++;
+      end
+    end
+    ends_waiting = {};
+
+    // Lanes entering in this cycle
     if (driven_valid) begin
       for (int lane = 0; lane < DllLanes; lane++) begin
         lane_c item;
@@ -410,20 +446,8 @@ module tb_hnt_dll_rx_check;
             n_lcrc_lane++;
             if (lane == 0) n_lcrc_next_beat++;
           end
-          if (item.tlp.live && !item.tlp.killed && !link_reset) begin
-            bit accepted;
-            bit dup;
-            bit bad;
-            bit nak;
-            decide(item.tlp, accepted, dup, bad, nak);
-            item.tlp.decided  = 1'b1;
-            item.tlp.accepted = accepted;
-            any_accept |= accepted;
-            any_dup |= dup;
-            any_bad |= bad;
-            any_nak |= nak;
-            if (accepted) accepted_now.push_back(item.tlp);
-            ends++;
+          if (item.tlp.live && !item.tlp.killed && !link_reset && rst_n) begin
+            ends_waiting.push_back(item.tlp);
           end
         end
       end
@@ -434,9 +458,9 @@ module tb_hnt_dll_rx_check;
     if (!rst_n || link_reset) begin
       model_reset();
     end else begin
-      m_ack_due       = (m_ack_due && !covered) || (m_pending && !covered && m_timer >= limit_now)
-          || any_dup;
-      m_nak_due = (m_nak_due && !nak_sent) || any_nak;
+      m_ack_due = (m_ack_due && !covered) || (m_pending && !covered && m_timer >= limit_now) ||
+          any_dup || m_nak_replaced;
+      m_nak_due = m_nak_waiting;
       if (covered || !m_pending) m_timer = 0;
       else if (m_timer < 65535) m_timer++;
       m_pending       = (m_pending && !covered) || any_accept;
@@ -564,26 +588,19 @@ module tb_hnt_dll_rx_check;
   endtask
 
   // DRIVER
-  // NEXT_RCV_SEQ expected when a start is driven in this lane, with the
-  // outcome of a TLP ending in lane 0 of the same beat
-  function automatic logic [11:0] expected_seq(int lane);
-    logic [11:0] expected;
-    expected = m_nrs;
-    if (lane == 1 && !driven[0].idle && driven[0].eop) begin
-      tlp_c first;
-      first = driven[0].tlp;
-      if ((first.live || (driven[0].sop && start_live(
-              cycle
-          ))) && !first.killed && !first.phy_bad && !first.crc_bad && first.tl_len != 0 &&
-              first.seq == m_nrs) begin
-        expected++;
-      end
+  // NEXT_RCV_SEQ expected when the TLP being driven ends, predicted at drive
+  // time from the TLPs driven before it
+  logic [11:0] pred_nrs;
+
+  function automatic void predict_end(tlp_c tlp, bit sop_now);
+    if ((tlp.live || (sop_now && start_live(
+            cycle
+        ))) && !tlp.killed && !tlp.phy_bad && !tlp.crc_bad && tlp.tl_len != 0 &&
+            tlp.seq == pred_nrs) begin
+      pred_nrs++;
     end
-    return expected;
   endfunction
 
-  // Each input is assigned once per call, whole, so every simulator updates
-  // the lanes together.
   task automatic drive_lanes(bit no_new);
     bit                              idle_beat;
     hnt_dll_rx_lane_t [DllLanes-1:0] lanes;
@@ -616,13 +633,14 @@ module tb_hnt_dll_rx_check;
           value.sop  = item.sop;
           value.eop  = item.eop;
           if (item.sop) begin
-            item.tlp.seq = expected_seq(lane) + 12'(item.tlp.seq_offset);
+            item.tlp.seq = pred_nrs + 12'(item.tlp.seq_offset);
             value.seq = item.tlp.seq;
           end
           if (item.eop) begin
             value.eop_dw = item.eop_dw;
             value.bad = item.tlp.phy_bad;
             crc_ok[lane] = item.tlp.phy_bad ? 1'($urandom) : !item.tlp.crc_bad;
+            predict_end(item.tlp, item.sop);
           end
         end else begin
           value.data = item.data;
@@ -671,25 +689,19 @@ module tb_hnt_dll_rx_check;
       tail[tail.size()-1].tlp.phy_bad = 1'b1;
       foreach (tail[index]) lane_queue.push_back(tail[index]);
     end
+    pred_nrs = '0;
   endtask
 
   // ACK AND NAK SENDER
-  // A due level seen in one cycle is answered in a later one, and never in two
-  // cycles running, because the level drops only after the pulse.
-  bit sent_last;
+  // As in the transmit mux, a slot for a DLLP opens at random and takes the
+  // Nak due, else the Ack due, of the same cycle.
+  logic send_slot;
+
+  assign nak_sent = send_slot && nak_due;
+  assign ack_sent = send_slot && ack_due && !nak_due;
 
   task automatic drive_sender(bit quiet);
-    bit ack;
-    bit nak;
-    ack = 1'b0;
-    nak = 1'b0;
-    if (!quiet && !sent_last && ($urandom_range(99) < send_pct)) begin
-      if (nak_due) nak = 1'b1;
-      else if (ack_due) ack = 1'b1;
-    end
-    ack_sent <= ack;
-    nak_sent <= nak;
-    sent_last = ack || nak;
+    send_slot <= !quiet && ($urandom_range(99) < send_pct);
   endtask
 
   // LINK AND RESET SCHEDULE
@@ -709,6 +721,7 @@ module tb_hnt_dll_rx_check;
     n_lcrc_lane = 0;
     n_lcrc_next_beat = 0;
     n_acks = 0;
+    n_replaced = 0;
     n_naks = 0;
     n_closes = 0;
     n_link_resets = 0;
@@ -716,7 +729,7 @@ module tb_hnt_dll_rx_check;
     n_delivered = 0;
     max_delay = 0;
     next_id = 0;
-    sent_last = 1'b0;
+    pred_nrs = '0;
     if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 40000;
     if (!$value$plusargs("idle_pct=%d", idle_pct)) idle_pct = 20;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 30;
@@ -741,8 +754,7 @@ module tb_hnt_dll_rx_check;
     rst_n          = 1'b1;
     link_reset     = 1'b1;
     dl_up          = 1'b0;
-    ack_sent       = 1'b0;
-    nak_sent       = 1'b0;
+    send_slot      = 1'b0;
     drive_idle();
     #1 rst_n = 1'b0;
     cycle = -1;
@@ -823,6 +835,7 @@ module tb_hnt_dll_rx_check;
              n_dup, n_bad, n_phy_bad, n_dead, n_delivered);
     $display("two ends %0d LCRC lanes %0d of them in the next beat %0d acks %0d naks %0d",
              n_two_ends, n_lcrc_lane, n_lcrc_next_beat, n_acks, n_naks);
+    $display("Naks replaced by Acks %0d", n_replaced);
     $display("link resets %0d closing beats %0d core resets %0d longest TL delay %0d",
              n_link_resets, n_closes, n_core_resets, max_delay);
     $display("FIGURE rx_check longest TL end delay %0d cycles after the PHY end beat",
@@ -831,6 +844,7 @@ module tb_hnt_dll_rx_check;
     if (n_accepted == 0 || n_delivered == 0 || n_acks == 0) fail("no traffic accepted");
     if (crc_pct != 0 && n_naks == 0) fail("no Nak sent");
     if (dup_pct != 0 && n_dup == 0) fail("no duplicate");
+    if (crc_pct != 0 && send_pct < 50 && n_replaced == 0) fail("no Nak replaced by an Ack");
     if (short_pct != 0 && n_two_ends == 0) fail("no beat with two ends");
     if (fill_pct != 0 && n_lcrc_next_beat == 0) fail("no LCRC alone in lane 0");
     if (link_period != 0 && (n_link_resets == 0 || n_closes == 0)) begin
