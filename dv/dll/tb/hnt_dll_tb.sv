@@ -512,8 +512,11 @@ module hnt_dll_tb;
   logic [11:0] mon_seq;
   int unsigned mon_len;
   longint      mon_start_cycle;
+  bit          mon_replay;  // the open TLP is a replayed one
   bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
   bit          beat_tlp;  // and TLP lanes
+  bit          beat_new;  // of a new TLP
+  bit          beat_replay;  // of a replayed TLP
   logic [11:0] mon_last_ack;
   bit          mon_ack_seen;
   int unsigned dllps_from_dut;
@@ -663,6 +666,12 @@ module hnt_dll_tb;
     beat_tlp = 0;
     if (!(phy_tx_valid && phy_tx_ready)) return;
     beat_tlp = (phy_tx_sop | phy_tx_eop) != 0 || mon_open;
+    beat_new = 0;
+    beat_replay = 0;
+    if (mon_open) begin
+      beat_new = !mon_replay;
+      beat_replay = mon_replay;
+    end
     if (trace)
       $display("%0d phy_tx sop %b eop %b dllp %b seq %0d/%0d open %0d", cycle, phy_tx_sop, phy_tx_eop,
                phy_tx_dllp, phy_tx_seq[0], phy_tx_seq[1], mon_open);
@@ -680,6 +689,9 @@ module hnt_dll_tb;
         mon_seq = phy_tx_seq[lane];
         mon_len = phy_tx_len[lane];
         mon_start_cycle = cycle;
+        mon_replay = (phy_tx_seq[lane] != 12'(rm.sent_new));
+        if (mon_replay) beat_replay = 1;
+        else beat_new = 1;
         if (rep_since != 0 && phy_tx_seq[lane] != 12'(rm.sent_new)) begin
           int latency;
           latency = int'(cycle - rep_since - rep_finish);
@@ -703,6 +715,7 @@ module hnt_dll_tb;
         tb_fail($sformatf("phy_tx_eop in lane %0d with no TLP open", lane));
       end
     end
+    if (beat_new && beat_replay) rm.fail("a new TLP and a replayed TLP share a beat on the PHY port");
   endfunction
 
   // ====================================================================
