@@ -217,7 +217,7 @@ module hnt_dll_tb;
   bit          tl_inf_data[3];
   int unsigned full_cons_hdr[3];  // at full width, counted at the take
   int unsigned full_cons_data[3];
-  int unsigned counted_floor;  // starts surely counted by the block, this epoch
+  int unsigned started_new;  // new TLPs started on the PHY port, this epoch
 
   function automatic bit tl_credit_ok(tb_tlp t);
     if (!tl_inf_hdr[t.fc] && 8'(tl_limit_hdr[t.fc] - (tl_cons_hdr[t.fc] + 8'd1)) > 8'd128)
@@ -252,16 +252,13 @@ module hnt_dll_tb;
 
     transferred = tx_valid && !tx_wait;
     if (trace && tx_valid)
-      $display("%0d tl_tx %s sop %b eop %b starts %0d taken %0d floor %0d sent %0d", cycle,
+      $display("%0d tl_tx %s sop %b eop %b starts %0d taken %0d started %0d sent %0d", cycle,
                transferred ? "taken" : "held", tx_sop, tx_eop, tx_beat_starts.size(), rm.taken.size(),
-               counted_floor, rm.sent_new);
+               started_new, rm.sent_new);
     if (transferred) begin
       foreach (tx_beat_starts[k]) begin
         if (fc_link_up) begin
-          // A start in lane 1 follows an end in lane 0 and may be held inside;
-          // any other start is counted at its transfer.
           rm.taken.push_back(tx_beat_starts[k]);
-          if (!(tx_sop[1] && k == tx_beat_starts.size() - 1)) counted_floor = rm.taken.size();
           rm.taken_total++;
           full_cons_hdr[tx_beat_starts[k].fc] += 1;
           full_cons_data[tx_beat_starts[k].fc] += tx_beat_starts[k].data_credits;
@@ -691,7 +688,10 @@ module hnt_dll_tb;
         mon_start_cycle = cycle;
         mon_replay = (phy_tx_seq[lane] != 12'(rm.sent_new));
         if (mon_replay) beat_replay = 1;
-        else beat_new = 1;
+        else begin
+          beat_new = 1;
+          started_new++;
+        end
         if (rep_since != 0 && phy_tx_seq[lane] != 12'(rm.sent_new)) begin
           int latency;
           latency = int'(cycle - rep_since - rep_finish);
@@ -1125,9 +1125,10 @@ module hnt_dll_tb;
     return '{ph: h[0], pd: d[0], nph: h[1], npd: d[1], cplh: h[2], cpld: d[2]};
   endfunction
 
-  // Starts held inside count when they are let go, which is seen only when
-  // they leave on the PHY port. Until then any of them may be counted, in
-  // order, so every value from none to all of them is right.
+  // The block counts a TLP when it lets it go, which the ports do not show.
+  // The limit must lie between the value with every taken TLP counted and the
+  // value with only those started on the PHY port counted, in order, and be
+  // exact once every taken TLP has started there.
   function automatic void fc_limit_check();
     hnt_dll_fc_cnt_t want;
     int unsigned floor;
@@ -1137,7 +1138,7 @@ module hnt_dll_tb;
       fcm_stable = 0;
       return;
     end
-    floor = (rm.sent_new > counted_floor) ? rm.sent_new : counted_floor;
+    floor = started_new;
     uncounted_most = (rm.taken.size() > floor) ? rm.taken.size() - floor : 0;
     want = fc_expected(0);
     if (want == fcm_prev && uncounted_most == fcm_prev_uncounted) fcm_stable++;
@@ -1150,7 +1151,7 @@ module hnt_dll_tb;
     if (!match) begin
       fcm_mismatch++;
       if (fcm_mismatch <= 5)
-        rm.fail($sformatf("cycle %0d: fc_limit %p, expected %p with up to %0d held starts not counted", cycle, fc_limit, want,
+        rm.fail($sformatf("cycle %0d: fc_limit %p, expected %p with up to %0d TLPs not yet started counted or not", cycle, fc_limit, want,
                           uncounted_most));
       fcm_stable = 0;
     end
@@ -1222,7 +1223,7 @@ module hnt_dll_tb;
       foreach (rm.rx_q[k]) rm.rx_q[k].either = 1;
       events_at_reset();
       link_down_cycle = cycle;
-      counted_floor = 0;
+      started_new = 0;
       update_reset();
       pred_cur = null;
       fc_model_reset();
@@ -1486,7 +1487,7 @@ module hnt_dll_tb;
     events_at_reset();
     rm.new_epoch();
     rm.rx_q.delete();
-    counted_floor = 0;
+    started_new = 0;
     update_reset();
     rxo_open = 0;
     pred_cur = null;

@@ -204,10 +204,12 @@
     latency_limits_on = 1;
     partner.acknak_limit = 150;
     queue_partner(200, 0);
-    for (int k = 0; k < 16; k++) begin
-      queue_tl(100, 0);
+    for (int k = 0; k < 24; k++) begin
       wait_cycles($urandom_range(250, 150));
-      if (!dl_active) continue;
+      queue_tl(100, 0);
+      wait_cycles($urandom_range(60, 20));
+      // A Nak that leaves nothing unacknowledged starts no replay
+      if (!dl_active || seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)) < 3) continue;
       rep_armed = 1;
       partner.inject_dllp(dllp_acknak(1, rm.ackd));
     end
