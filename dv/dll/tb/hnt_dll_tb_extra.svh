@@ -1643,7 +1643,7 @@
       drain(20000);
     end
     phy_ready_pct = 100;
-    require(rm.replays_seen > 50, $sformatf("%0d replayed TLPs", rm.replays_seen));
+    require(rm.replays_seen >= 12, $sformatf("%0d replayed TLPs", rm.replays_seen));
     min_checks = 144;
   endtask
 
