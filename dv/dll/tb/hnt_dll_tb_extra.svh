@@ -1690,6 +1690,59 @@
     min_checks = 600;
   endtask
 
+
+  // C14: four timer replays without progress: one rollover and retrain
+  // request, the link state kept, the replay after Recovery, delivery in order
+  task automatic test_c14_rollover_retrain();
+    hnt_dll_cfg_t c;
+    int unsigned seen;
+    int unsigned epoch;
+    bit link_fell;
+    c = base_cfg();
+    c.replay_limit = 16'd200;
+    start(c);
+    expect_no_timeout = 0;
+    traffic(20, 20, 0);
+    epoch = rm.epoch;
+    seen = timeout_cycles.size();
+    link.dut_acknak_drop = 1;
+    queue_tl(3, 1);
+    link_fell = 0;
+    for (int k = 0; k < 3000 && timeout_cycles.size() < seen + 4; k++) begin
+      @(posedge clk);
+      if (!fc_link_up) link_fell = 1;
+    end
+    wait_cycles(8);
+    require(timeout_cycles.size() >= seen + 4, "four timeouts");
+    require(rollover_cycles.size() == 1 && retrain_count == 1,
+            $sformatf("%0d rollovers and %0d retrain requests after four timeouts", rollover_cycles.size(),
+                      retrain_count));
+    `WAIT_FOR(recovery_left == 0, 300, "Recovery to end")
+    begin
+      longint fourth;
+      longint recovered;
+      longint first;
+      fourth = (timeout_cycles.size() >= seen + 4) ? timeout_cycles[seen + 3] : cycle;
+      recovered = cycle;
+      first = -1;
+      for (int k = 0; k < 300 && first < 0; k++) begin
+        foreach (probe_replay_q[r]) if (probe_replay_q[r].start > fourth) begin
+          first = probe_replay_q[r].start;
+          break;
+        end
+        if (first < 0) @(posedge clk);
+      end
+      // the rollover's own replay, well before the next timer expiry
+      require(first >= 0 && first <= recovered + 30,
+              $sformatf("replay of the fourth timeout at %0d, Recovery ended at %0d", first, recovered));
+    end
+    link.dut_acknak_drop = 0;
+    drain(5000);
+    require(!link_fell && rm.epoch == epoch, "the link stayed up through the retrain request");
+    traffic(20, 20, 0);
+    min_checks = 80;
+  endtask
+
   // ====================================================================
   // EXTRA TEST DISPATCH
 
@@ -1727,6 +1780,7 @@
       "c10_replay_long_restart": test_c9_c10_long_replay(1);
       "c11_replay_ready_throttle": test_c11_replay_ready_throttle();
       "c12_c13_ring_full": test_c12_c13_ring_full();
+      "c14_rollover_retrain": test_c14_rollover_retrain();
       default: handled = 0;
     endcase
   endtask
