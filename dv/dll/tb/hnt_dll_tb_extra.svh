@@ -1,8 +1,7 @@
   // ====================================================================
-  // PROBES FOR THE REVIEW TESTS AND FIGURES
-  // Port-level records kept beside the models: new and replayed TLP starts and
-  // ends on the PHY transmit port, DLLPs sent, Naks received, TLP ends at both
-  // receive ports.
+  // PROBES
+  // Port-level records for the review tests and figures, kept beside the
+  // models and independent of them.
 
   typedef struct {
     logic [11:0] seq;
@@ -19,7 +18,6 @@
   typedef struct {
     longint      when;
     bit          nak_wanted;  // a Nak must follow (spec receive table)
-    bit          in_up;
   } probe_rx_end_t;
 
   // PHY transmit
@@ -199,7 +197,6 @@
     logic [31:0] body[$];
     entry.when = cycle;
     entry.nak_wanted = 0;
-    entry.in_up = 1;
     if (!bad && dws.size() >= 2) begin
       body = dws[0:dws.size()-2];
       if (tlp_lcrc(seq, body) !== dws[dws.size()-1]) begin
@@ -1228,6 +1225,7 @@
     link.dut_tlp_corrupt_pct = 0;
     wait_cycles(100);
     figure("dll_target_nak_latency", probe_nak_worst, "cycles", "<= 16");
+    $display("FIGURE dll_naks_measured %0d, replaced by an Ack %0d", probe_nak_count, probe_nak_replaced);
     require(probe_nak_count >= 15, $sformatf("%0d Naks measured", probe_nak_count));
     require(probe_nak_due_q.size() == 0, $sformatf("%0d Naks due and not sent", probe_nak_due_q.size()));
     require(probe_nak_worst <= 16, $sformatf("Nak %0d cycles after the bad TLP's end", probe_nak_worst));
