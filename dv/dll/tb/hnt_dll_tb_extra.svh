@@ -1070,9 +1070,10 @@
       require(total_bytes / span >= 40.0, $sformatf("transmit rate %0.2f bytes a cycle over the run",
                                                     total_bytes / span));
     end else begin
-      figure($sformatf("dll_target_tx_%0db_mps256_worst_start", write_len), worst, "bytes/cycle", "none, reported");
-      figure($sformatf("dll_target_tx_%0db_mps256_all_starts", write_len), total_bytes / span, "bytes/cycle",
+      figure($sformatf("dll_target_tx_%0db_mps256", write_len), total_bytes / span, "bytes/cycle",
              "none, reported");
+      $display("FIGURE dll_target_tx_%0db_mps256_lowest_start %0.2f bytes/cycle at start byte %0d (information)",
+               write_len, worst, worst_start);
     end
     // the Acks 300 cycles after each TLP acknowledge the rest
     drain(100_000);
