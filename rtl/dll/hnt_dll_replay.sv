@@ -81,6 +81,7 @@ module hnt_dll_replay
   logic                     progress;
   logic                     nak_valid;
   logic                     nak_pending;
+  logic                     nak_counted;
 
   hnt_dll_replay_acknak u_acknak (
       .clk              (clk),
@@ -89,11 +90,13 @@ module hnt_dll_replay
       .dl_active_i      (dl_active_i),
       .dllp_i           (dllp_i),
       .sent_seq_i       (sent_seq_q),
+      .started_seq_i    (started_seq_q),
       .ackd_seq_o       (ackd_seq),
       .ackd_next_o      (ackd_next),
       .progress_o       (progress),
       .nak_o            (nak_valid),
       .nak_pending_o    (nak_pending),
+      .nak_counted_o    (nak_counted),
       .err_dl_protocol_o(err_dl_protocol_o)
   );
 
@@ -279,14 +282,17 @@ module hnt_dll_replay
   end
 
   // SKIP
-  // A start read from the ring whose TLP is already acknowledged is dropped
-  // with the rest of its read, and the pointer moves to the current tail.
-  // The read issued in the same cycle is dropped when it returns. The start
-  // is skipped only while the tail is current, so the jump never passes an
-  // unacknowledged TLP.
+  // A TLP already acknowledged when its start lane returns from the ring is
+  // dropped lane by lane as it returns. When the tail is current, the
+  // pointer also jumps to it, and the read issued in the same cycle is
+  // dropped when it returns. A jump from a stale tail could only lead back
+  // to acknowledged TLPs, so it waits.
   logic         [DllLanes-1:0] rd_live;
-  logic                        skip;
-  logic                        drop_q;
+  logic         [DllLanes-1:0] keep;
+  logic                        skip;  // jump to the tail
+  logic                        drop_q;  // read in flight dropped by a jump
+  logic                        dropping_q;  // lanes of an acknowledged TLP returning
+  logic                        dropping_next;
   hnt_dll_seq_t                window_top;
 
   assign rd_live    = drop_q ? '0 : ring_rd_valid;
@@ -299,27 +305,35 @@ module hnt_dll_replay
   endfunction
 
   always_comb begin
-    hnt_dll_seq_t seq;
-    seq        = replay_seq_q;
-    queue_in   = ring_rd_lane;
-    queue_push = '0;
-    skip       = 1'b0;
+    hnt_dll_seq_t  seq;
+    hnt_dll_lane_t lane;
+    seq           = replay_seq_q;
+    dropping_next = dropping_q;
+    skip          = 1'b0;
+    keep          = '0;
     for (int slot = 0; slot < DllLanes; slot++) begin
+      lane = ring_rd_lane[slot];
       if (rd_live[slot] && !skip) begin
-        if (ring_rd_lane[slot].sop && state_q == RpRun && !lookup_q && !read_q && acked(
-                seq, ackd_seq, window_top
-            )) begin
-          skip = 1'b1;
-        end else begin
-          queue_push[slot] = !replay_start;
-          if (ring_rd_lane[slot].sop) begin
-            queue_in[slot].seq = seq;
-            seq = seq + 1'b1;
-          end
+        if (lane.sop) begin
+          lane.seq      = seq;
+          dropping_next = acked(seq, ackd_seq, window_top);
+          seq           = seq + 1'b1;
+          skip          = dropping_next && state_q == RpRun && !lookup_q && !read_q;
         end
+        keep[slot] = !dropping_next && !replay_start;
       end
+      queue_in[slot] = lane;
     end
     replay_seq_next = seq;
+
+    // lanes kept go to the queue as a prefix
+    queue_push = '0;
+    if (keep[0]) begin
+      queue_push = {keep[1], 1'b1};
+    end else if (keep[1]) begin
+      queue_push  = 2'b01;
+      queue_in[0] = queue_in[1];
+    end
   end
 
   // REPLAY CONTROL
@@ -328,6 +342,7 @@ module hnt_dll_replay
   logic              expiry;
   logic [       1:0] replay_num_q;
   logic [       1:0] replay_num_base;
+  logic              replay_counts;
   logic              rollover;
 
   assign unacked = sent_seq_q != ackd_seq;
@@ -347,13 +362,21 @@ module hnt_dll_replay
       end
     end
   end
+
   // The start waits for the ring tail of the current ACKD_SEQ and for the
   // last new lane to be written, which frees the bank ports for reading.
   assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q && !read_q;
   assign replay_done = state_q == RpRun && rd_left == '0 && ring_rd_valid == '0 &&
       queue_count == '0;
+
   assign replay_num_base = progress ? 2'd0 : replay_num_q;
-  assign rollover = trigger && !(state_q == RpWait && !progress) && replay_num_base == 2'd3;
+  // Slots count in order: a Nak counts unless a later slot of its cycle makes
+  // progress, and an expiry counts after the slots. A trigger that finds a
+  // replay already pending joins it and is not counted again, unless it made
+  // progress first.
+  assign replay_counts = (nak_counted || (expiry && ackd_next != started_seq_q)) &&
+      !(state_q == RpWait && !progress);
+  assign rollover = replay_counts && replay_num_base == 2'd3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,6 +395,7 @@ module hnt_dll_replay
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
       drop_q         <= 1'b0;
+      dropping_q     <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -394,6 +418,7 @@ module hnt_dll_replay
       rd_ptr_q       <= '0;
       rd_end_q       <= '0;
       drop_q         <= 1'b0;
+      dropping_q     <= 1'b0;
       replay_seq_q   <= '0;
       timer_q        <= '0;
       replay_num_q   <= '0;
@@ -447,6 +472,7 @@ module hnt_dll_replay
       endcase
 
       drop_q <= skip && rd_valid != '0;
+      dropping_q <= !replay_start && !skip && dropping_next;
       if (replay_start) begin
         rd_ptr_q     <= tail_q;
         rd_end_q     <= wr_ptr_q;
@@ -464,9 +490,7 @@ module hnt_dll_replay
       end
 
       // REPLAY_NUM
-      // A trigger that finds a replay already pending joins it and is not
-      // counted again, unless it made progress first.
-      if (trigger && !(state_q == RpWait && !progress)) begin
+      if (replay_counts) begin
         replay_num_q <= replay_num_base + 1'b1;
       end else begin
         replay_num_q <= replay_num_base;
