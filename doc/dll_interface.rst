@@ -700,9 +700,7 @@ Resets
 
 Rules:
 
-* While ``rst_n`` is asserted no port accepts or presents a transfer, from
-  the first rising edge of ``clk`` in reset on (before it, in simulation from
-  a random start state, the registers have not yet been reset):
+* While ``rst_n`` is asserted no port accepts or presents a transfer:
   ``tx_wait`` is high, and ``rx_valid``, ``fc_link_up``, ``fc_limit_valid``,
   ``fc_update_ack``, ``phy_tx_valid``, ``retrain_req``, ``cfg_ack`` and
   ``err_event`` are low.

@@ -71,6 +71,33 @@ module hnt_dll_top
       .rst_n_o(core_rst_n)
   );
 
+  // PORTS QUIET IN RESET
+  // The registers behind these ports are reset at the first clock edge in
+  // reset, so the ports are also gated with rst_n itself. A random start state
+  // before that edge then never shows a transfer or a link up.
+  logic cfg_ack_unit;
+  logic dl_up_unit;
+  logic dl_active_unit;
+  logic fc_limit_valid_unit;
+  logic fc_update_ack_unit;
+  logic tx_wait_unit;
+  logic retrain_req_unit;
+  logic rx_valid_unit;
+  logic phy_tx_valid_unit;
+  logic [NumDllErr-1:0] err_event_unit;
+
+  assign cfg_ack        = cfg_ack_unit && rst_n;
+  assign dl_up          = dl_up_unit && rst_n;
+  assign dl_active      = dl_active_unit && rst_n;
+  assign fc_link_up     = dl_up;
+  assign fc_limit_valid = fc_limit_valid_unit && rst_n;
+  assign fc_update_ack  = fc_update_ack_unit && rst_n;
+  assign tx_wait        = tx_wait_unit || !rst_n;
+  assign retrain_req    = retrain_req_unit && rst_n;
+  assign rx_valid       = rx_valid_unit && rst_n;
+  assign phy_tx_valid   = phy_tx_valid_unit && rst_n;
+  assign err_event      = rst_n ? err_event_unit : '0;
+
   // LINK CONTROL
   hnt_dll_cfg_t                      cfg_now;
   hnt_dll_state_e                    state;
@@ -88,13 +115,13 @@ module hnt_dll_top
       .rst_n         (core_rst_n),
       .cfg_req_i     (cfg_req),
       .cfg_i         (cfg),
-      .cfg_ack_o     (cfg_ack),
+      .cfg_ack_o     (cfg_ack_unit),
       .cfg_o         (cfg_now),
       .phy_link_up_i (phy_link_up),
       .state_o       (state),
       .link_reset_o  (link_reset),
-      .dl_up_o       (dl_up),
-      .dl_active_o   (dl_active),
+      .dl_up_o       (dl_up_unit),
+      .dl_active_o   (dl_active_unit),
       .scaled_fc_o   (scaled_fc),
       .dllp_i        (dllp),
       .fi1_done_i    (fi1_done),
@@ -105,7 +132,6 @@ module hnt_dll_top
       .status_o      (status)
   );
 
-  assign fc_link_up = dl_up;
 
   // RECEIVE DLLPS
   logic err_bad_dllp;
@@ -141,10 +167,10 @@ module hnt_dll_top
       .dllp_i           (dllp),
       .fi1_done_o       (fi1_done),
       .fc_limit_o       (fc_limit),
-      .fc_limit_valid_o (fc_limit_valid),
+      .fc_limit_valid_o (fc_limit_valid_unit),
       .fc_alloc_i       (fc_alloc),
       .fc_update_req_i  (fc_update_req),
-      .fc_update_ack_o  (fc_update_ack),
+      .fc_update_ack_o  (fc_update_ack_unit),
       .cons_valid_i     (cons_valid_lane),
       .cons_i           (cons),
       .rcvd_valid_i     (rcvd_valid),
@@ -167,14 +193,14 @@ module hnt_dll_top
       .clk         (clk),
       .rst_n       (core_rst_n),
       .link_reset_i(link_reset),
-      .dl_up_i     (dl_up),
-      .dl_active_i (dl_active),
+      .dl_up_i     (dl_up_unit),
+      .dl_active_i (dl_active_unit),
       .tx_valid_i  (tx_valid),
       .tx_data_i   (tx_data),
       .tx_sop_i    (tx_sop),
       .tx_eop_i    (tx_eop),
       .tx_eop_dw_i (tx_eop_dw),
-      .tx_wait_o   (tx_wait),
+      .tx_wait_o   (tx_wait_unit),
       .start_ok_i  (start_ok),
       .ackd_seq_i  (ackd_seq),
       .lane_stop_i (lane_stop),
@@ -217,7 +243,7 @@ module hnt_dll_top
       .rst_n            (core_rst_n),
       .cfg_i            (cfg_now),
       .link_reset_i     (link_reset),
-      .dl_active_i      (dl_active),
+      .dl_active_i      (dl_active_unit),
       .phy_recovery_i   (phy_recovery),
       .in_valid_i       (crc_tx_valid),
       .in_lane_i        (crc_tx_lane),
@@ -232,7 +258,7 @@ module hnt_dll_top
       .err_timeout_o    (err_replay_timeout),
       .err_rollover_o   (err_replay_rollover),
       .err_dl_protocol_o(err_dl_protocol),
-      .retrain_req_o    (retrain_req)
+      .retrain_req_o    (retrain_req_unit)
   );
 
   // RECEIVE LCRC
@@ -279,11 +305,11 @@ module hnt_dll_top
       .rst_n         (core_rst_n),
       .cfg_i         (cfg_now),
       .link_reset_i  (link_reset),
-      .dl_up_i       (dl_up),
+      .dl_up_i       (dl_up_unit),
       .in_valid_i    (crc_rx_valid),
       .in_lane_i     (crc_rx_lane),
       .in_crc_ok_i   (crc_rx_ok),
-      .rx_valid_o    (rx_valid),
+      .rx_valid_o    (rx_valid_unit),
       .rx_data_o     (rx_data),
       .rx_sop_o      (rx_sop),
       .rx_eop_o      (rx_eop),
@@ -321,7 +347,7 @@ module hnt_dll_top
       .feat_valid_i   (feat_valid),
       .feat_body_i    (feat_body),
       .feat_taken_o   (feat_taken),
-      .phy_tx_valid_o (phy_tx_valid),
+      .phy_tx_valid_o (phy_tx_valid_unit),
       .phy_tx_data_o  (phy_tx_data),
       .phy_tx_sop_o   (phy_tx_sop),
       .phy_tx_eop_o   (phy_tx_eop),
@@ -334,27 +360,31 @@ module hnt_dll_top
 
   // ERROR EVENTS
   always_comb begin
-    err_event                       = '0;
-    err_event[DllErrBadTlp]         = err_bad_tlp;
-    err_event[DllErrBadDllp]        = err_bad_dllp;
-    err_event[DllErrReplayTimeout]  = err_replay_timeout;
-    err_event[DllErrReplayRollover] = err_replay_rollover;
-    err_event[DllErrDlProtocol]     = err_dl_protocol;
-    err_event[DllErrFcProtocol]     = err_fc_protocol;
+    err_event_unit                       = '0;
+    err_event_unit[DllErrBadTlp]         = err_bad_tlp;
+    err_event_unit[DllErrBadDllp]        = err_bad_dllp;
+    err_event_unit[DllErrReplayTimeout]  = err_replay_timeout;
+    err_event_unit[DllErrReplayRollover] = err_replay_rollover;
+    err_event_unit[DllErrDlProtocol]     = err_dl_protocol;
+    err_event_unit[DllErrFcProtocol]     = err_fc_protocol;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!core_rst_n); link_up_is_dl_up :
-  assert property (fc_link_up == dl_up);
+
+  default disable iff (!core_rst_n);
+
+  // PORT RULES
   active_inside_up :
   assert property (dl_active |-> dl_up);
   no_tl_rx_outside_up :
   assert property (rx_valid && !fc_link_up |-> rx_eop == 2'b01 && rx_discard == 2'b01);
   no_phy_tx_while_down :
   assert property (!phy_link_up |=> ##1 !phy_tx_valid);
+  tx_taken_outside_up :
+  assert property (rst_n && !fc_link_up |-> !tx_wait);
 `endif
 
 endmodule
