@@ -384,7 +384,7 @@ module hnt_dll_top
   no_phy_tx_while_down :
   assert property (!phy_link_up |=> ##1 !phy_tx_valid);
   tx_taken_outside_up :
-  assert property (rst_n && !fc_link_up |-> !tx_wait);
+  assert property (core_rst_n && !fc_link_up |-> !tx_wait);
 `endif
 
 endmodule
