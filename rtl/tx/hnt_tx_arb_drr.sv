@@ -285,6 +285,32 @@ module hnt_tx_arb_drr
   second_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n || clear_i)
     grant_o && (pair_fair[grant_class_o] != '0) |-> second_o);
+
+  // PROGRESS
+  // A candidate class is chosen, first or second, within WaitLimit cycles of enable. The
+  // limit allows the deepest deficit that two TLPs of 1,028 DWs leave, one quantum added
+  // each time the round passes the class, and a full turn of every other class per round.
+  localparam int unsigned MaxTlpDw = 1028;
+  localparam int unsigned QuantumSum = QuantumP + QuantumNp + QuantumCpl + QuantumMsg;
+
+  logic [Classes-1:0] served;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Classes; c++) begin
+      served[c] = (grant_o && (grant_class_o == Cw'(c))) || (second_o && (second_class_o == Cw'(c)));
+    end
+  end
+
+  for (genvar c = 0; c < Classes; c++) begin : g_progress
+    localparam int unsigned Share = int'(Quantum[c]);
+    localparam int unsigned Debt = MaxTlpDw + ((MaxTlpDw > Share) ? MaxTlpDw : Share) - 1;
+    localparam int unsigned WaitLimit = (Debt / Share + 1) * (QuantumSum - Share) + 1;
+
+    chosen_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n || clear_i)
+      (enable_i && cand_i[c] && !served[c]) [* WaitLimit - 1] ##1 (enable_i && cand_i[c])
+      |-> served[c]);
+  end
 `endif
 
 endmodule
