@@ -2,9 +2,9 @@ Formal verification
 ===================
 
 We prove with SymbiYosys what simulation reaches least easily: ordering and
-credit use in the transmit arbiter, the producer contract of the transmit
-request unit, nothing lost or duplicated in the append writer, and exclusive
-tag ownership. The proof techniques follow the reference documents, Formal
+credit use in the transmit arbiter, a bound on how long the class arbiter
+can pass over a candidate, the producer contract of the transmit request unit,
+nothing lost or duplicated in the append writer, and exclusive tag ownership. The proof techniques follow the reference documents, Formal
 Verification for PCIe 1.1 and 2.0 RTL designs, sections "TL: verification
 strategies" to "Staged verification".
 
@@ -133,6 +133,16 @@ results table below.
      - Harness around ``hnt_tag_table``, and ``formal/hnt_tag_table_bind.sv``
        in simulation
      - Proved by induction at depth 4
+   * - Progress of the transmit classes: a candidate class is chosen within
+       a stated number of cycles
+     - ``chosen_in_time``, ``chosen_in_time_enabled``
+       (``formal/hnt_tx_arb_drr_progress_fv.sv``)
+     - Harness around ``hnt_tx_arb_drr``, at the design's quanta and TLP sizes
+     - Proved by k-induction at depth 2
+   * -
+     - ``chosen_in_time`` (``rtl/tx/hnt_tx_arb_drr.sv``)
+     - The unit's own assertion block
+     - Simulated
 
 Proof techniques
 ----------------
@@ -384,6 +394,129 @@ timeouts and quarantine end within a few cycles.
    * - ``live_is_owned``
      - The table's live flag equals the reference ownership.
 
+Class arbiter progress
+----------------------
+
+``hnt_tx_arb_drr_progress_fv`` drives the real ``hnt_tx_arb_drr`` with the
+design's quanta (160 DWs for P and Cpl, 32 for NP and Msg) and every TLP size
+from 1 to 1,028 DWs, a 4-DW header with 1,024 DWs of payload. Candidates,
+enable, sizes, pairs and the clear are free in every cycle. Only one
+constraint is added, taken from ``hnt_tx_arb``: a class other than the first
+is offered as a second only when it is a candidate itself.
+
+A class is served in a cycle in which it is chosen, first or second. Its wait
+counts the cycles with enable high in which it is a candidate and not served.
+The wait holds while enable is low, because the arbiter then keeps its whole
+state, and it restarts when the class stops being a candidate, when it is
+served, and at a clear or reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Requirement
+   * - ``chosen_in_time``
+     - The wait of class ``c`` stays below ``N(c)``, so a class that stays a
+       candidate is served within ``N(c)`` cycles with enable high.
+   * - ``chosen_in_time_enabled``
+     - The same for a run of consecutive cycles with enable high. This is the
+       form of the simulation assertion ``chosen_in_time`` in
+       ``rtl/tx/hnt_tx_arb_drr.sv``, and the first property implies it.
+
+The bound. Let ``Q(c)`` be the quantum of class ``c``, ``S`` = 1,028 the
+largest TLP, and ``L(c)`` the sum of the other three quanta.
+
+* A class other than the current one never has a positive deficit, and the
+  current one stays below its quantum. A turn of class ``x`` therefore lasts
+  at most ``Q(x)`` cycles, because its first TLP leaves at most ``Q(x) - 1``
+  and every further TLP takes at least one DW.
+* No deficit falls below ``1 - S - max(S, Q(c))``. The lowest values come
+  from two TLPs of ``S`` DWs charged in one cycle to a class with a deficit of
+  one, and from a second of ``S`` DWs charged to a class that had room.
+* While ``c`` waits and is not ready, it gets one quantum each time the
+  round passes it, and in every enabled cycle in which nothing is chosen.
+  Between two passes every other class has at most one turn, so a round takes
+  at most ``L(c)`` cycles, and ``L(c) + 1`` when it starts in the turn of
+  ``c`` itself.
+* ``R(c) = floor((S + max(S, Q(c)) - 1) / Q(c))`` quanta lift the lowest
+  deficit above ``-Q(c)``, where ``c`` is ready and the next pass chooses
+  it.
+
+Hence ``N(c) = (R(c) + 1) * L(c) + 1``. We do not claim the bound is tight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - ``Q``
+     - ``L``
+     - ``R``
+     - ``N`` (cycles)
+   * - P
+     - 160
+     - 224
+     - 12
+     - 2,913
+   * - NP
+     - 32
+     - 352
+     - 64
+     - 22,881
+   * - Cpl
+     - 160
+     - 224
+     - 12
+     - 2,913
+   * - Msg
+     - 32
+     - 352
+     - 64
+     - 22,881
+
+Proof. A bounded proof cannot reach these depths, so the harness carries the
+argument above as a rank, the number of cycles that may still pass before
+``c`` is served: the rest of the current turn (the current deficit, when
+positive), a full quantum for every class still ahead of ``c`` in the round,
+one for the pass itself, and ``L(c)`` for every quantum that ``c`` still
+needs. From a turn of ``c`` itself the first part is ``L(c) + 1``. Every
+waiting cycle lowers the rank by at least one, and a cycle with enable low
+leaves it unchanged. These assertions are proved together with the two
+properties:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Content
+   * - ``positive_kept``, ``room_kept``
+     - The sign flops match the deficits.
+   * - ``deficit_floor``
+     - Every deficit is at least ``1 - S - max(S, Q(c))``.
+   * - ``turn_within_quantum``, ``idle_not_ahead``
+     - The current class's deficit is below its quantum, and every other
+       deficit is at most zero.
+   * - ``rank_within_limit``
+     - The wait plus the rank is at most ``N(c)``.
+   * - ``run_within_wait``
+     - The run of consecutive enabled cycles is at most the wait.
+
+Induction closes at depth 2 at the full size, with no parameter reduced. The
+cover task reaches ``long_wait_chosen``, a class served after a wait of at
+least 8 cycles, for every class at steps 9 and 10.
+
+The simulation assertion ran in the 15 unit tests of ``hnt_tx_arb`` and
+``hnt_tx_arb_drr`` and in ``make test``, and never fired. With its limit cut
+to 8 cycles on a copy, it fired in ``tx_arb_drr_shares_1``, so it is live in
+the simulator.
+
+As a check that the proof can fail, it was run on a copy of the arbiter
+whose round-robin search never chooses Msg as the first TLP. Induction failed
+on ``idle_not_ahead`` for Msg (the skipped class keeps its quanta and its
+deficit turns positive), and the task ended UNKNOWN, which fails the target.
+The same copy was then run as a BMC at reduced sizes (quanta 2, 1, 2 and 1,
+TLPs of 1 or 2 DWs, where ``N`` is 21 for Msg) with the invariants taken out
+of the harness, and ``chosen_in_time`` for Msg failed at step 22.
+
 Results
 -------
 
@@ -422,6 +555,11 @@ about 20.
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 2
      - 19
+   * - ``hnt_tx_arb_drr_progress``
+     - ``prove``
+     - smtbmc bitwuzla, k-induction
+     - Proved, induction at depth 2
+     - 56
    * - ``hnt_tx_req``
      - ``bmc``
      - smtbmc bitwuzla, BMC
@@ -459,6 +597,8 @@ constraints leave the checked behaviour reachable:
      - 7
    * - ``hnt_tx_arb`` ``start_behind_end``
      - 7
+   * - ``hnt_tx_arb_drr_progress`` ``long_wait_chosen`` (P, Cpl, Msg; NP)
+     - 9; 10
    * - ``hnt_tx_req`` ``read_sent``
      - 7
    * - ``hnt_tx_req`` ``long_write``
@@ -469,6 +609,12 @@ constraints leave the checked behaviour reachable:
      - 4
    * - ``hnt_tag_table`` ``granted_again``
      - 7
+
+The rows of ``hnt_tx_arb_drr_progress`` come from ``make formal
+FORMAL_PROOFS=hnt_tx_arb_drr_progress`` at commit ``0a9c8d1``, on a machine
+whose load stood near 40. Both tasks ran side by side, and the target took
+57 s (63 s of processor time for ``prove`` and 23 s for ``cover``). The whole
+target was not run again with it.
 
 The append writer's rows were run again for this table, with
 ``sby -f -j 1 formal/hnt_append.sby`` at commit ``4001aaf`` with the
@@ -618,6 +764,9 @@ modules are bound into the units by ``formal/hnt_*_bind.sv``, and
      - ``hnt_tx_stream_props`` bound into ``hnt_tx_arb``
    * - Arbiter contract
      - ``hnt_tx_arb_drr_props`` bound into ``hnt_tx_arb_drr``
+   * - Class progress bound
+     - ``chosen_in_time`` in ``hnt_tx_arb_drr``, over consecutive cycles with
+       enable high
    * - One-to-one order per class, passing rules
      - ``order_per_class`` and ``passing_rules`` in ``hnt_tx_arb``
    * - Credit limits
@@ -635,8 +784,12 @@ Gaps
 
 * The arbiter and request unit proofs are bounded, at the depths in the
   results table.
-* No progress property is proved. The free-choice stand-in may idle, so a
-  bound on progress would need the real arbiter.
+* Progress is proved for the class arbiter alone. The free-choice stand-in
+  of the order proofs may idle, so no bound covers a TLP from its queue to
+  the link, and none is proved for the output stage or the request unit.
+* The class arbiter's bound allows TLPs of 1 DW and a second TLP of any size
+  behind any first. Real TLPs are at least 3 DWs and a first with a second
+  fits one lane, so real waits are shorter.
 * When a reset hits X, Y is excused more often than needed for a completion X,
   which is never dropped once whole.
 * The quarantine length of a retired tag and the log pointer bounds of the
