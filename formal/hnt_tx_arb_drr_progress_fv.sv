@@ -14,9 +14,9 @@ module hnt_tx_arb_drr_progress_fv
     input logic                            clear_i,
     input logic                            enable_i,
     input logic [Classes-1:0]              cand_i,
-    input logic [Classes-1:0][ TlpDwW:0]   size_i,
+    input logic [Classes-1:0][   TlpDwW:0] size_i,
     input logic [Classes-1:0][Classes-1:0] pair_i,
-    input logic [Classes-1:0][ TlpDwW:0]   second_size_i
+    input logic [Classes-1:0][   TlpDwW:0] second_size_i
 );
 
   localparam int unsigned Cw = $clog2(Classes);
