@@ -301,6 +301,18 @@ module hnt_tx_arb_drr
     end
   end
 
+  // The progress proof assumes that another class is offered as a second only when it is a
+  // candidate. Without that, a class charged as a second can keep a positive deficit after
+  // its turn ends.
+  for (genvar f = 0; f < Classes; f++) begin : g_pair
+    for (genvar c = 0; c < Classes; c++) begin : g_other
+      if (f != c) begin : g_check
+        second_is_candidate :
+        assert property (@(posedge clk) disable iff (!rst_n || clear_i) pair_i[f][c] |-> cand_i[c]);
+      end
+    end
+  end
+
   for (genvar c = 0; c < Classes; c++) begin : g_progress
     localparam int unsigned Share = int'(Quantum[c]);
     localparam int unsigned Debt = MaxTlpDw + ((MaxTlpDw > Share) ? MaxTlpDw : Share) - 1;
