@@ -402,7 +402,11 @@ design's quanta (160 DWs for P and Cpl, 32 for NP and Msg) and every TLP size
 from 1 to 1,028 DWs, a 4-DW header with 1,024 DWs of payload. Candidates,
 enable, sizes, pairs and the clear are free in every cycle. Only one
 constraint is added, taken from ``hnt_tx_arb``: a class other than the first
-is offered as a second only when it is a candidate itself.
+is offered as a second only when it is a candidate itself. The unit's
+assertion ``second_is_candidate`` checks it in every simulation. Without it,
+a BMC at reduced sizes reaches a class that is charged as a second after its
+turn ended and keeps a positive deficit, which the bound below does not
+allow.
 
 A class is served in a cycle in which it is chosen, first or second. Its wait
 counts the cycles with enable high in which it is a candidate and not served.
@@ -502,7 +506,13 @@ properties:
 
 Induction closes at depth 2 at the full size, with no parameter reduced. The
 cover task reaches ``long_wait_chosen``, a class served after a wait of at
-least 8 cycles, for every class at steps 9 and 10.
+least 8 cycles, for every class at steps 9 and 10. As a check of the bound
+that needs no invariant, the harness was also run once as a BMC to depth 24
+at reduced sizes (quanta 2, 1, 2 and 1, TLPs of 1 or 2 DWs, ``N`` of 9 for P
+and Cpl and 21 for NP and Msg), and every assertion held. That run is not
+part of ``make formal``. It reads the harness with ``-G QuantumP=2
+-G QuantumNp=1 -G QuantumCpl=2 -G QuantumMsg=1 -G MaxTlpDw=2`` on the
+``read_slang`` line, in mode ``bmc`` (116 s of processor time).
 
 The simulation assertion ran in the 15 unit tests of ``hnt_tx_arb`` and
 ``hnt_tx_arb_drr`` and in ``make test``, and never fired. With its limit cut
@@ -766,7 +776,8 @@ modules are bound into the units by ``formal/hnt_*_bind.sv``, and
      - ``hnt_tx_arb_drr_props`` bound into ``hnt_tx_arb_drr``
    * - Class progress bound
      - ``chosen_in_time`` in ``hnt_tx_arb_drr``, over consecutive cycles with
-       enable high
+       enable high, and ``second_is_candidate`` for the constraint the proof
+       assumes
    * - One-to-one order per class, passing rules
      - ``order_per_class`` and ``passing_rules`` in ``hnt_tx_arb``
    * - Credit limits
