@@ -4,9 +4,10 @@ Formal verification
 We prove with SymbiYosys what simulation reaches least easily: ordering and
 credit use in the transmit arbiter, a bound on how long the class arbiter
 can pass over a candidate, the producer contract of the transmit request unit,
-nothing lost or duplicated in the append writer, and exclusive tag ownership. The proof techniques follow the reference documents, Formal
-Verification for PCIe 1.1 and 2.0 RTL designs, sections "TL: verification
-strategies" to "Staged verification".
+nothing lost or duplicated in the append writer, and exclusive tag ownership.
+The proof techniques follow the reference documents, Formal Verification for
+PCIe 1.1 and 2.0 RTL designs, sections "TL: verification strategies" to
+"Staged verification".
 
 Proof properties are immediate assertions or clocked ``assert property`` of one
 expression, with helper logic in place of sequences, because that is what the
@@ -800,7 +801,7 @@ Gaps
   the link, and none is proved for the output stage or the request unit.
 * The class arbiter's bound allows TLPs of 1 DW and a second TLP of any size
   behind any first. Real TLPs are at least 3 DWs and a first with a second
-  fits one lane, so real waits are shorter.
+  fits one lane, so the bound is loose for real traffic.
 * When a reset hits X, Y is excused more often than needed for a completion X,
   which is never dropped once whole.
 * The quarantine length of a retired tag and the log pointer bounds of the
