@@ -570,7 +570,7 @@ about 20.
      - ``prove``
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 2
-     - 56
+     - 44
    * - ``hnt_tx_req``
      - ``bmc``
      - smtbmc bitwuzla, BMC
@@ -622,10 +622,11 @@ constraints leave the checked behaviour reachable:
      - 7
 
 The rows of ``hnt_tx_arb_drr_progress`` come from ``make formal
-FORMAL_PROOFS=hnt_tx_arb_drr_progress`` at commit ``0a9c8d1``, on a machine
-whose load stood near 40. Both tasks ran side by side, and the target took
-57 s (63 s of processor time for ``prove`` and 23 s for ``cover``). The whole
-target was not run again with it.
+FORMAL_PROOFS=hnt_tx_arb_drr_progress`` at commit ``dd678d7``, on a machine
+whose load stood near 50. Both tasks ran side by side, and the target took
+45 s (46 s of processor time for ``prove`` and 16 s for ``cover``). An
+earlier run at ``0a9c8d1`` gave the same results in 57 s. The whole target
+was not run again with this proof added.
 
 The append writer's rows were run again for this table, with
 ``sby -f -j 1 formal/hnt_append.sby`` at commit ``4001aaf`` with the
