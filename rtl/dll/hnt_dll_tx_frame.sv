@@ -63,6 +63,7 @@ module hnt_dll_tx_frame
   index_t wr_q;
   index_t rd_q;
   count_t fill_q;
+  count_t starts_q;  // start lanes in the FIFO
   logic open_q;  // a TLP is open at the TL port
   hnt_dll_seq_t next_seq_q;  // NEXT_TRANSMIT_SEQ
   logic window_one_q;  // one more start stays inside the 2,048 window
@@ -79,6 +80,7 @@ module hnt_dll_tx_frame
   entry_t crc_lane;
   entry_t [BeatLanes-1:0] packed_lane;  // the beat's lanes in order
   logic [$clog2(BeatLanes+1)-1:0] lanes_in;
+  logic [1:0] starts_in;
   logic open_d;
 
   assign take = tx_valid_i && !tx_wait_o;
@@ -128,11 +130,13 @@ module hnt_dll_tx_frame
   end
 
   always_comb begin
-    lanes_in = '0;
+    lanes_in  = '0;
+    starts_in = '0;
     if (keep) begin
       for (int unsigned lane = 0; lane < DllLanes; lane++) begin
         if (content[lane]) begin
-          lanes_in = lanes_in + 1'b1 + extra[lane];
+          lanes_in  = lanes_in + 1'b1 + extra[lane];
+          starts_in = starts_in + 2'(tx_sop_i[lane]);
         end
       end
     end
@@ -179,11 +183,18 @@ module hnt_dll_tx_frame
   assign lane_seq[1] = next_seq_q + hnt_dll_seq_t'(start[0]);
 
   // FILL AND WAIT
+  // A start counts as held once it has had a cycle at the output and is still
+  // inside. Fresh starts of the cycle's beat are not held yet, so short TLPs
+  // two to a beat still enter every cycle.
   count_t fill_d;
+  count_t starts_d;
   logic   room_low;
+  logic   held_d;
 
   assign fill_d   = fill_q + count_t'(lanes_in) - count_t'(lanes_out);
+  assign starts_d = starts_q + count_t'(starts_in) - count_t'(starts);
   assign room_low = (fill_d > count_t'(RoomLimit));
+  assign held_d   = (starts_q != count_t'(starts));
 
   // WINDOW
   // The distance from ACKD_SEQ + 1 is formed for every start count, then chosen.
@@ -202,8 +213,7 @@ module hnt_dll_tx_frame
   end
 
   // Inside an open TLP only FIFO room counts. Between TLPs the start conditions
-  // count too, and a start they hold back keeps them false, so it also holds
-  // the next TLP at the port.
+  // and a held start count too.
   logic tx_wait_d;
 
   always_comb begin
@@ -212,7 +222,7 @@ module hnt_dll_tx_frame
     end else if (open_d) begin
       tx_wait_d = room_low;
     end else begin
-      tx_wait_d = room_low || !start_ok_i || !dl_active_i || !window_one_d;
+      tx_wait_d = room_low || held_d || !start_ok_i || !dl_active_i || !window_one_d;
     end
   end
 
@@ -221,6 +231,7 @@ module hnt_dll_tx_frame
       wr_q         <= '0;
       rd_q         <= '0;
       fill_q       <= '0;
+      starts_q     <= '0;
       open_q       <= 1'b0;
       next_seq_q   <= '0;
       window_one_q <= 1'b1;
@@ -230,6 +241,7 @@ module hnt_dll_tx_frame
       wr_q         <= '0;
       rd_q         <= '0;
       fill_q       <= '0;
+      starts_q     <= '0;
       open_q       <= 1'b0;
       next_seq_q   <= '0;
       window_one_q <= 1'b1;
@@ -239,6 +251,7 @@ module hnt_dll_tx_frame
       wr_q         <= wr_q + index_t'(lanes_in);
       rd_q         <= rd_q + index_t'(lanes_out);
       fill_q       <= fill_d;
+      starts_q     <= starts_d;
       open_q       <= open_d;
       next_seq_q   <= next_seq_q + hnt_dll_seq_t'(starts);
       window_one_q <= window_one_d;
@@ -333,6 +346,8 @@ module hnt_dll_tx_frame
   assert property (fill_q <= count_t'(Depth));
   fifo_no_overflow :
   assert property ({1'b0, fill_q} + (Cw + 1)'(lanes_in) <= (Cw + 1)'(Depth) + (Cw + 1)'(lanes_out));
+  starts_inside :
+  assert property (starts_q <= fill_q);
   fifo_pointers :
   assert property (index_t'(wr_q - rd_q) == index_t'(fill_q));
 

@@ -506,6 +506,21 @@ module tb_hnt_dll_tx_frame;
       errors++;
     end
 
+    // A start that had its cycle at the output and is still inside is held.
+    if (dl_up && prev_dl_up && !prev_link_reset && tl_open < 0 && !tx_wait) begin
+      foreach (expected[index]) begin
+        if (expected[index].xfer > cycle - 2) begin
+          break;
+        end
+        if (expected[index].lane.sop) begin
+          $error("tx_wait low between TLPs with the start of TLP %0d held inside",
+                 expected[index].id);
+          errors++;
+          break;
+        end
+      end
+    end
+
     // Inside a TLP whose start has left, tx_wait is only for room, which drains.
     if (tl_open >= 0 && tlps[tl_open].sop_out && tx_wait && prev_dl_up) begin
       if (!prev_lane_stop) begin
