@@ -442,9 +442,11 @@ module hnt_dll_fc
   // lets a required UpdateFC reach the mux in the acknowledge cycle, ahead of
   // a TLP chosen then. Every FC DLLP carries fc_alloc as it is when formed, so
   // it is never older than the values taken, and a change after it is sent
-  // again. A change is required when the partner had no header credit or less
-  // than one Max_Payload_Size of data credit of that type before it, counted
-  // from the values last taken by the mux.
+  // again. An update of a type is required while credits freed for it have
+  // not yet been taken by the mux and the partner has no header credit or
+  // less than one Max_Payload_Size of data credit of it left, counted from the
+  // values last taken. This holds at the acknowledge, and it also catches
+  // TLPs received after the request.
   logic              ack_q;
   logic              sample;  // fc_alloc is read in this cycle
   hdr_t  [Types-1:0] sent_hdr_q;  // last formed
@@ -454,9 +456,9 @@ module hnt_dll_fc
   logic  [Types-1:0] own_hdr_inf_q;
   logic  [Types-1:0] own_data_inf_q;
   logic  [Types-1:0] changed_q;  // read values not yet sent
-  logic  [Types-1:0] required_q;
   logic  [Types-1:0] force_q;  // FC update timer expired
   logic  [Types-1:0] changed_now;
+  logic  [Types-1:0] freed;  // credits freed and not yet taken by the mux
   logic  [Types-1:0] required_now;
   logic  [Types-1:0] pending;
   logic  [Types-1:0] finite;
@@ -475,7 +477,9 @@ module hnt_dll_fc
       data_avail = wire_data_q[t] - rcvd_data_q[t];
       changed_now[t] = sample
                        && ((alloc_hdr[t] != sent_hdr_q[t]) || (alloc_data[t] != sent_data_q[t]));
-      required_now[t] = in_active && changed_now[t]
+      freed[t] = changed_q[t] || changed_now[t] || (sent_hdr_q[t] != wire_hdr_q[t])
+                 || (sent_data_q[t] != wire_data_q[t]);
+      required_now[t] = in_active && freed[t]
                         && ((!own_hdr_inf_q[t] && (hdr_avail == '0))
                             || (!own_data_inf_q[t] && (data_avail < mps_credits)));
       finite[t] = !(own_hdr_inf_q[t] && own_data_inf_q[t]);
@@ -495,9 +499,10 @@ module hnt_dll_fc
 
   // FC DLLP OUTPUT
   // One DLLP is held until the transmit mux takes it. Required types are
-  // formed first. An ordinary UpdateFC that is still held when a required one
-  // arrives is replaced by it and owed again, so a required update never waits
-  // behind an ordinary one. An urgent DLLP is never replaced.
+  // formed first and urgent. An ordinary UpdateFC still held when another
+  // type becomes required is replaced by it and owed again, or turns urgent
+  // itself when its own type becomes required. An urgent DLLP is never
+  // replaced.
   logic           [ Types-1:0]             init_pend_q;
   logic           [TimerW-1:0]             init_timer_q;
   hnt_dll_state_e                          state_last_q;
@@ -517,7 +522,6 @@ module hnt_dll_fc
   logic           [ Types-1:0]             load_type;  // one-hot
   logic           [DllDwW-1:0]             body_d;
   logic           [ Types-1:0]             urgent_types;
-  logic                                    any_required;
 
   // UPDATE ROUNDS
   // The types pending when a round starts are sent in the order P, NP, Cpl
@@ -528,8 +532,7 @@ module hnt_dll_fc
 
   assign round_now = ((round_q & pending) != '0) ? (round_q & pending) : pending;
 
-  assign any_required = (required_q | required_now) != '0;
-  assign urgent_types = (required_q | required_now) & pending;
+  assign urgent_types = required_now & pending;
 
   assign init_state   = (state_i == DlInit1) || (state_i == DlInit2);
   assign init_enter   = init_state && (state_i != state_last_q);
@@ -589,7 +592,6 @@ module hnt_dll_fc
       own_hdr_inf_q  <= '0;
       own_data_inf_q <= '0;
       changed_q      <= '0;
-      required_q     <= '0;
       force_q        <= '0;
       out_valid_q    <= 1'b0;
       out_urgent_q   <= 1'b0;
@@ -606,7 +608,6 @@ module hnt_dll_fc
       own_hdr_inf_q  <= '0;
       own_data_inf_q <= '0;
       changed_q      <= '0;
-      required_q     <= '0;
       force_q        <= '0;
       out_valid_q    <= 1'b0;
       out_urgent_q   <= 1'b0;
@@ -640,15 +641,12 @@ module hnt_dll_fc
           sent_hdr_q[t]  <= alloc_hdr[t];
           sent_data_q[t] <= alloc_data[t];
           changed_q[t]   <= 1'b0;
-          required_q[t]  <= 1'b0;
         end else if (replace && (held_type_q == 2'(t))) begin
           sent_hdr_q[t]  <= wire_hdr_q[t];
           sent_data_q[t] <= wire_data_q[t];
           changed_q[t]   <= 1'b1;
-          required_q[t]  <= required_q[t] || required_now[t];
         end else begin
-          changed_q[t]  <= changed_q[t] || changed_now[t];
-          required_q[t] <= in_active && (required_q[t] || required_now[t]);
+          changed_q[t] <= changed_q[t] || changed_now[t];
         end
         if (load_init && load_type[t]) begin
           own_hdr_inf_q[t]  <= (alloc_hdr[t] == '0);
@@ -683,9 +681,11 @@ module hnt_dll_fc
       // Output register
       if (load_init || load_upd) begin
         out_valid_q  <= 1'b1;
-        out_urgent_q <= load_init || any_required;
+        out_urgent_q <= load_init || ((load_type & required_now) != '0);
       end else if (fc_dllp_taken_i) begin
         out_valid_q <= 1'b0;
+      end else if (required_now[held_type_q]) begin
+        out_urgent_q <= 1'b1;
       end
     end
   end

@@ -148,6 +148,18 @@ module tb_hnt_dll_fc;
   int required_at[Types];  // first acknowledge of a required update still owed, or -1
   int required_last[Types];  // last such acknowledge
   int fast_due = -1;  // cycle in which a required UpdateFC must be formed
+  int read_h[Types];  // fc_alloc at the last request or acknowledge
+  int read_d[Types];
+  int short_for[Types];  // cycles the partner has been short while freed credits wait
+  localparam int ShortBound = 12;
+  int adv_h_old[Types];  // partner view and received counts one and two steps back
+  int adv_d_old[Types];
+  int rx_h_old[Types];
+  int rx_d_old[Types];
+  int adv_h_new[Types];
+  int adv_d_new[Types];
+  int rx_h_new[Types];
+  int rx_d_new[Types];
   bit [Types-1:0] fast_types;
   int last_form[Types];
   int init_seen_at[Types];
@@ -252,7 +264,17 @@ module tb_hnt_dll_fc;
     hnt_dll_fc_cnt_t expect_limit;
 
     now = cyc % Hist;
-    prev = (cyc + Hist - 1) % Hist;
+    for (int t = 0; t < Types; t++) begin
+      adv_h_old[t] = adv_h_new[t];
+      adv_d_old[t] = adv_d_new[t];
+      rx_h_old[t]  = rx_h_new[t];
+      rx_d_old[t]  = rx_d_new[t];
+      adv_h_new[t] = adv_h[t];
+      adv_d_new[t] = adv_d[t];
+      rx_h_new[t]  = sent_rx_h[t];
+      rx_d_new[t]  = sent_rx_d[t];
+    end
+    prev   = (cyc + Hist - 1) % Hist;
     up_now = (state == DlInit2) || (state == DlActive);
 
     // Nothing is presented during rst_n
@@ -430,6 +452,32 @@ module tb_hnt_dll_fc;
       fail("required UpdateFC not formed in the cycle after the request");
     end
     fast_due = -1;
+    // A partner short of credit of a type must hear of credits freed for it
+    // soon, also when it ran short after the request: an UpdateFC of the type
+    // reaches the mux within a few cycles
+    for (int t = 0; t < Types; t++) begin
+      bit waiting;
+      bit short;
+      waiting = (read_h[t] != adv_h[t]) || (read_d[t] != adv_d[t]);
+      short = (!own_inf_h[t] && (((adv_h[t] - sent_rx_h[t]) & mask(FcHdrW)) == 0)) ||
+          (!own_inf_d[t] && (((adv_d[t] - sent_rx_d[t]) & mask(FcDataW)) < (8 << cfg.mps)));
+      if (state == DlActive && adv_known[t] && waiting && short) short_for[t]++;
+      else short_for[t] = 0;
+      if (short_for[t] > ShortBound) begin
+        fail($sformatf(
+             "partner short of type %0d credit for %0d cycles with freed credits waiting",
+             t,
+             short_for[t]
+             ));
+        short_for[t] = 0;
+      end
+    end
+    if (fc_update_req || fc_update_ack) begin
+      for (int t = 0; t < Types; t++) begin
+        read_h[t] = cnt_h(fc_alloc, t);
+        read_d[t] = cnt_d(fc_alloc, t);
+      end
+    end
     if ((fc_update_req || fc_update_ack) && state == DlActive) begin
       int mps_cr;
       bit any_now;
@@ -533,7 +581,6 @@ module tb_hnt_dll_fc;
       end
       init_seen_at[t] = cyc;
     end else if (form_state == DlActive) begin
-      bit any_required;
       if (kind != DllpUpdateFc[3:2]) fail($sformatf("DLLP kind %b formed in DL_Active", kind));
       if (h != cnt_h(hist_alloc[prev], t) || d != cnt_d(hist_alloc[prev], t)) begin
         fail($sformatf(
@@ -550,12 +597,18 @@ module tb_hnt_dll_fc;
              ));
       end
       if (own_inf_h[t] && own_inf_d[t]) fail("UpdateFC for an infinite type");
-      any_required = 1'b0;
-      for (int u = 0; u < Types; u++) begin
-        if (required_at[u] >= 0 && required_at[u] <= cyc - 1) any_required = 1'b1;
+      // A required change still owed for this type makes it urgent, and an
+      // urgent one needs the partner short of credit of the type, counted as
+      // the unit saw it when forming the DLLP (mux takes and received TLPs up
+      // to two cycles back).
+      if (required_at[t] >= 0 && required_at[t] <= cyc - 1 && !fc_dllp_urgent) begin
+        fail($sformatf("UpdateFC of type %0d not urgent with a required change owed", t));
       end
-      if (fc_dllp_urgent != any_required) begin
-        fail($sformatf("UpdateFC urgent %0b, required pending %0b", fc_dllp_urgent, any_required));
+      if (fc_dllp_urgent) begin
+        bit starving;
+        starving = (!own_inf_h[t] && (((adv_h_old[t] - rx_h_old[t]) & mask(FcHdrW)) == 0)) ||
+            (!own_inf_d[t] && (((adv_d_old[t] - rx_d_old[t]) & mask(FcDataW)) < (8 << cfg.mps)));
+        if (!starving) fail($sformatf("UpdateFC of type %0d urgent with the partner not short", t));
       end
       if (fc_dllp_urgent) urgent_seen++;
       // An UpdateFC carries fc_alloc of the cycle it was formed in, which meets
@@ -584,13 +637,21 @@ module tb_hnt_dll_fc;
     end
     sent_h[t] = h;
     sent_d[t] = d;
+    read_h[t] = h;
+    read_d[t] = d;
   endtask
 
-  // The partner hears our credits when the mux takes the DLLP
+  // The partner hears our credits when the mux takes the DLLP. Any UpdateFC
+  // of a type that reaches the link after a required change meets it, as the
+  // partner then has credit again.
   task automatic take_dllp();
     int t;
     t = int'(fc_dllp_body[5:4]);
     if (t >= Types) return;
+    if (fc_dllp_body[7:6] == DllpUpdateFc[3:2]) begin
+      required_at[t] = -1;
+      short_for[t]   = 0;
+    end
     adv_h[t]     = int'({fc_dllp_body[13:8], fc_dllp_body[23:22]});
     adv_d[t]     = int'({fc_dllp_body[19:16], fc_dllp_body[31:24]});
     adv_known[t] = 1'b1;
@@ -628,6 +689,7 @@ module tb_hnt_dll_fc;
       own_inf_d[t] = 1'b0;
       required_at[t] = -1;
       required_last[t] = -1;
+      short_for[t] = 0;
       last_form[t] = -1;
       init_seen_at[t] = -1;
       // Partner buffer and scale
