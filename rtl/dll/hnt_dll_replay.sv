@@ -218,8 +218,30 @@ module hnt_dll_replay
   end
 
   // RECORDS
-  logic [DllLanes-1:0][PtrW-1:0] record_rdata;
-  logic                          read_bank_q;
+  // The record write is registered to keep the table's write decode off the
+  // take path. ACKD_SEQ reaches a new TLP at the earliest two cycles after
+  // its end is taken, and its record is read one cycle later still, so the
+  // read never misses the write.
+  logic [DllLanes-1:0][    PtrW-1:0] record_rdata;
+  logic                              read_bank_q;
+  logic [DllLanes-1:0]               record_we_q;
+  logic [DllLanes-1:0][RecordAw-1:0] record_waddr_q;
+  logic [DllLanes-1:0][    PtrW-1:0] record_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_we_q <= '0;
+    end else if (link_reset_i) begin
+      record_we_q <= '0;
+    end else begin
+      record_we_q <= record_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_waddr_q <= record_waddr;
+    record_wdata_q <= record_wdata;
+  end
 
   for (genvar bank = 0; bank < DllLanes; bank++) begin : g_record
     hnt_ram_1r1w #(
@@ -227,9 +249,9 @@ module hnt_dll_replay
         .Width(PtrW)
     ) u_record (
         .clk    (clk),
-        .we_i   (record_we[bank]),
-        .waddr_i(record_waddr[bank]),
-        .wdata_i(record_wdata[bank]),
+        .we_i   (record_we_q[bank]),
+        .waddr_i(record_waddr_q[bank]),
+        .wdata_i(record_wdata_q[bank]),
         .re_i   (lookup_q && ackd_seq[0] == bank[0]),
         .raddr_i(ackd_seq[RecordAw:1]),
         .rdata_o(record_rdata[bank])
@@ -606,6 +628,9 @@ module hnt_dll_replay
   assert property (rd_valid != '0 |-> ring_wr == '0);
   queue_has_room :
   assert property (queue_used <= (QueueCountW + 1)'(QueueLanes));
+  record_read_after_write :
+  assert property (lookup_q && record_we_q[ackd_seq[0]] |->
+                   record_waddr_q[ackd_seq[0]] != ackd_seq[RecordAw:1]);
   rollover_asks_retrain :
   assert property (err_rollover_o == retrain_req_o);
 `endif
