@@ -217,7 +217,7 @@ module hnt_dll_tb;
   bit          tl_inf_data[3];
   int unsigned full_cons_hdr[3];  // at full width, counted at the take
   int unsigned full_cons_data[3];
-  int unsigned counted_floor;  // starts surely counted by the block, this epoch
+  int unsigned started_new;  // new TLPs started on the PHY port, this epoch
 
   function automatic bit tl_credit_ok(tb_tlp t);
     if (!tl_inf_hdr[t.fc] && 8'(tl_limit_hdr[t.fc] - (tl_cons_hdr[t.fc] + 8'd1)) > 8'd128)
@@ -252,16 +252,13 @@ module hnt_dll_tb;
 
     transferred = tx_valid && !tx_wait;
     if (trace && tx_valid)
-      $display("%0d tl_tx %s sop %b eop %b starts %0d taken %0d floor %0d sent %0d", cycle,
+      $display("%0d tl_tx %s sop %b eop %b starts %0d taken %0d started %0d sent %0d", cycle,
                transferred ? "taken" : "held", tx_sop, tx_eop, tx_beat_starts.size(), rm.taken.size(),
-               counted_floor, rm.sent_new);
+               started_new, rm.sent_new);
     if (transferred) begin
       foreach (tx_beat_starts[k]) begin
         if (fc_link_up) begin
-          // A start in lane 1 follows an end in lane 0 and may be held inside;
-          // any other start is counted at its transfer.
           rm.taken.push_back(tx_beat_starts[k]);
-          if (!(tx_sop[1] && k == tx_beat_starts.size() - 1)) counted_floor = rm.taken.size();
           rm.taken_total++;
           full_cons_hdr[tx_beat_starts[k].fc] += 1;
           full_cons_data[tx_beat_starts[k].fc] += tx_beat_starts[k].data_credits;
@@ -512,8 +509,11 @@ module hnt_dll_tb;
   logic [11:0] mon_seq;
   int unsigned mon_len;
   longint      mon_start_cycle;
+  bit          mon_replay;  // the open TLP is a replayed one
   bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
   bit          beat_tlp;  // and TLP lanes
+  bit          beat_new;  // of a new TLP
+  bit          beat_replay;  // of a replayed TLP
   logic [11:0] mon_last_ack;
   bit          mon_ack_seen;
   int unsigned dllps_from_dut;
@@ -663,6 +663,12 @@ module hnt_dll_tb;
     beat_tlp = 0;
     if (!(phy_tx_valid && phy_tx_ready)) return;
     beat_tlp = (phy_tx_sop | phy_tx_eop) != 0 || mon_open;
+    beat_new = 0;
+    beat_replay = 0;
+    if (mon_open) begin
+      beat_new = !mon_replay;
+      beat_replay = mon_replay;
+    end
     if (trace)
       $display("%0d phy_tx sop %b eop %b dllp %b seq %0d/%0d open %0d", cycle, phy_tx_sop, phy_tx_eop,
                phy_tx_dllp, phy_tx_seq[0], phy_tx_seq[1], mon_open);
@@ -680,6 +686,12 @@ module hnt_dll_tb;
         mon_seq = phy_tx_seq[lane];
         mon_len = phy_tx_len[lane];
         mon_start_cycle = cycle;
+        mon_replay = (phy_tx_seq[lane] != 12'(rm.sent_new));
+        if (mon_replay) beat_replay = 1;
+        else begin
+          beat_new = 1;
+          started_new++;
+        end
         if (rep_since != 0 && phy_tx_seq[lane] != 12'(rm.sent_new)) begin
           int latency;
           latency = int'(cycle - rep_since - rep_finish);
@@ -703,6 +715,7 @@ module hnt_dll_tb;
         tb_fail($sformatf("phy_tx_eop in lane %0d with no TLP open", lane));
       end
     end
+    if (beat_new && beat_replay) rm.fail("a new TLP and a replayed TLP share a beat on the PHY port");
   endfunction
 
   // ====================================================================
@@ -935,6 +948,21 @@ module hnt_dll_tb;
   endfunction
 
   // The block's receive decisions for the beat and DLLPs it samples now
+  // Faults sampled in the last 10 cycles. A link down or reset may clear them
+  // inside the block's pipeline before they are decided, so their events may
+  // be missing.
+  typedef struct {
+    longint      when;
+    int unsigned bit_index;
+  } recent_event_t;
+  recent_event_t recent_events[$];
+  int unsigned   event_slack[NumDllErr];
+
+  function automatic void events_at_reset();
+    foreach (recent_events[k]) event_slack[recent_events[k].bit_index]++;
+    recent_events.delete();
+  endfunction
+
   function automatic void phy_rx_predict();
     bit bad_tlp;
     bit bad_dllp;
@@ -946,6 +974,9 @@ module hnt_dll_tb;
     if (phy_rx_valid) begin
       for (int unsigned lane = 0; lane < 2; lane++) begin
         if (pk_start[lane] != null) begin
+          if (trace)
+            $display("%0d PHY start of seq %0d in lane %0d (%0d DWs)", cycle, pk_start[lane].seq, lane,
+                     pk_start[lane].dws.size());
           if (fc_link_up) begin
             rx_expect e;
             e = new();
@@ -957,6 +988,9 @@ module hnt_dll_tb;
         end
         if (pk_end[lane] != null) begin
           if (pred_cur != null && pred_cur.wire_item == pk_end[lane]) begin
+            if (trace)
+              $display("%0d PHY end of seq %0d in lane %0d (bad %0d, compare %0d), NEXT_RCV_SEQ %0d", cycle,
+                       pk_end[lane].seq, lane, pk_end[lane].bad, pred_cur.compare, rm.rx_next);
             rm.nak_new = 0;
             if (rm.rx_decide(pred_cur)) bad_tlp = 1;
             if (rm.nak_new && nak_wait_since == 0) begin
@@ -997,9 +1031,16 @@ module hnt_dll_tb;
       end
       fc_model_dllp(d);
     end
+    if (trace && (bad_tlp || bad_dllp || protocol))
+      $display("%0d expect events: Bad TLP %0d, Bad DLLP %0d, DL protocol %0d (fc_link_up %0d)", cycle, bad_tlp,
+               bad_dllp, protocol, fc_link_up);
     if (bad_tlp) rm.exp_err[DllErrBadTlp]++;
     if (bad_dllp) rm.exp_err[DllErrBadDllp]++;
     if (protocol) rm.exp_err[DllErrDlProtocol]++;
+    if (bad_tlp) recent_events.push_back('{when: cycle, bit_index: DllErrBadTlp});
+    if (bad_dllp) recent_events.push_back('{when: cycle, bit_index: DllErrBadDllp});
+    if (protocol) recent_events.push_back('{when: cycle, bit_index: DllErrDlProtocol});
+    while (recent_events.size() > 0 && recent_events[0].when + 10 < cycle) void'(recent_events.pop_front());
   endfunction
 
   // ====================================================================
@@ -1084,9 +1125,10 @@ module hnt_dll_tb;
     return '{ph: h[0], pd: d[0], nph: h[1], npd: d[1], cplh: h[2], cpld: d[2]};
   endfunction
 
-  // Starts held inside count when they are let go, which is seen only when
-  // they leave on the PHY port. Until then any of them may be counted, in
-  // order, so every value from none to all of them is right.
+  // The block counts a TLP when it lets it go, which the ports do not show.
+  // The limit must lie between the value with every taken TLP counted and the
+  // value with only those started on the PHY port counted, in order, and be
+  // exact once every taken TLP has started there.
   function automatic void fc_limit_check();
     hnt_dll_fc_cnt_t want;
     int unsigned floor;
@@ -1096,7 +1138,7 @@ module hnt_dll_tb;
       fcm_stable = 0;
       return;
     end
-    floor = (rm.sent_new > counted_floor) ? rm.sent_new : counted_floor;
+    floor = started_new;
     uncounted_most = (rm.taken.size() > floor) ? rm.taken.size() - floor : 0;
     want = fc_expected(0);
     if (want == fcm_prev && uncounted_most == fcm_prev_uncounted) fcm_stable++;
@@ -1109,7 +1151,7 @@ module hnt_dll_tb;
     if (!match) begin
       fcm_mismatch++;
       if (fcm_mismatch <= 5)
-        rm.fail($sformatf("cycle %0d: fc_limit %p, expected %p with up to %0d held starts not counted", cycle, fc_limit, want,
+        rm.fail($sformatf("cycle %0d: fc_limit %p, expected %p with up to %0d TLPs not yet started counted or not", cycle, fc_limit, want,
                           uncounted_most));
       fcm_stable = 0;
     end
@@ -1138,6 +1180,7 @@ module hnt_dll_tb;
       rm.fail($sformatf("Bad TLP at cycle %0d has no Nak or Ack after 300 cycles", nak_wait_since));
     end
     for (int b = 0; b < NumDllErr; b++) if (err_event[b]) rm.seen_err[b]++;
+    if (trace && err_event != 0) $display("%0d err_event %b", cycle, err_event);
     if (err_event[DllErrReplayTimeout]) timeout_cycles.push_back(cycle);
     if (err_event[DllErrReplayRollover]) rollover_cycles.push_back(cycle);
     if (retrain_req) begin
@@ -1178,8 +1221,9 @@ module hnt_dll_tb;
     if (!fc_link_up && up_q) begin
       // Link down: the epoch ends after this cycle's closing beat
       foreach (rm.rx_q[k]) rm.rx_q[k].either = 1;
+      events_at_reset();
       link_down_cycle = cycle;
-      counted_floor = 0;
+      started_new = 0;
       update_reset();
       pred_cur = null;
       fc_model_reset();
@@ -1440,9 +1484,10 @@ module hnt_dll_tb;
 
   // Testbench state that a reset of the block ends
   function automatic void tb_reset_state();
+    events_at_reset();
     rm.new_epoch();
     rm.rx_q.delete();
-    counted_floor = 0;
+    started_new = 0;
     update_reset();
     rxo_open = 0;
     pred_cur = null;
@@ -1527,8 +1572,9 @@ module hnt_dll_tb;
     foreach (exact[k]) begin
       int unsigned b;
       b = exact[k];
-      if (rm.seen_err[b] != rm.exp_err[b])
-        rm.fail($sformatf("error event %0d pulsed %0d times, expected %0d", b, rm.seen_err[b], rm.exp_err[b]));
+      if (rm.seen_err[b] > rm.exp_err[b] || rm.seen_err[b] + event_slack[b] < rm.exp_err[b])
+        rm.fail($sformatf("error event %0d pulsed %0d times, expected %0d (%0d of them just before a link down or reset)",
+                          b, rm.seen_err[b], rm.exp_err[b], event_slack[b]));
     end
     if (expect_no_timeout && rm.seen_err[DllErrReplayTimeout] != 0)
       rm.fail($sformatf("%0d Replay Timer Timeouts with every Ack delivered", rm.seen_err[DllErrReplayTimeout]));
