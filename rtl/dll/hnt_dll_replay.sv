@@ -77,11 +77,11 @@ module hnt_dll_replay
 
   // ACK AND NAK
   hnt_dll_seq_t             ackd_seq;
-  hnt_dll_seq_t             ackd_next;
   logic                     progress;
   logic                     nak_valid;
   logic                     nak_pending;
   logic                     nak_counted;
+  logic                     all_acked;
 
   hnt_dll_replay_acknak u_acknak (
       .clk              (clk),
@@ -92,11 +92,11 @@ module hnt_dll_replay
       .sent_seq_i       (sent_seq_q),
       .started_seq_i    (started_seq_q),
       .ackd_seq_o       (ackd_seq),
-      .ackd_next_o      (ackd_next),
       .progress_o       (progress),
       .nak_o            (nak_valid),
       .nak_pending_o    (nak_pending),
       .nak_counted_o    (nak_counted),
+      .all_acked_o      (all_acked),
       .err_dl_protocol_o(err_dl_protocol_o)
   );
 
@@ -371,7 +371,7 @@ module hnt_dll_replay
   assign expiry  = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
   // A Nak or an expiry that leaves nothing unacknowledged starts no replay.
   // A TLP still open on the port counts as unacknowledged.
-  assign trigger = (nak_valid || expiry) && ackd_next != started_seq_q;
+  assign trigger = (nak_valid || expiry) && !all_acked;
 
   // No TLP may start while a Nak is on its way through the Ack/Nak stages or
   // the timer expires, so the replay follows the TLP in progress when the
@@ -396,7 +396,7 @@ module hnt_dll_replay
   // progress, and an expiry counts after the slots. A trigger that finds a
   // replay already pending joins it and is not counted again, unless it made
   // progress first.
-  assign replay_counts = (nak_counted || (expiry && ackd_next != started_seq_q)) &&
+  assign replay_counts = (nak_counted || (expiry && !all_acked)) &&
       !(state_q == RpWait && !progress);
   assign rollover = replay_counts && replay_num_base == 2'd3;
 
@@ -505,7 +505,9 @@ module hnt_dll_replay
       end
 
       // REPLAY_TIMER
-      if (!unacked || progress || trigger || state_q == RpWait) begin
+      // A Nak that acknowledges everything also clears it, one cycle before
+      // the empty buffer would, which keeps the full trigger off this path.
+      if (!unacked || progress || nak_valid || expiry || state_q == RpWait) begin
         timer_q <= '0;
       end else if (!phy_recovery_i && timer_q != '1) begin
         timer_q <= timer_q + 1'b1;

@@ -2,20 +2,20 @@
 module hnt_dll_replay_acknak
   import hnt_dll_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic link_reset_i,
-    input logic dl_active_i,
-    input hnt_dll_dllp_t [DllDllpSlots-1:0] dllp_i,
-    input hnt_dll_seq_t sent_seq_i,  // newest TLP sent whole
-    input hnt_dll_seq_t started_seq_i,  // newest TLP started
-    output hnt_dll_seq_t ackd_seq_o,
-    output hnt_dll_seq_t ackd_next_o,
-    output logic progress_o,
-    output logic nak_o,
-    output logic nak_pending_o,  // a Nak slot in the state stage
-    output logic nak_counted_o,  // a replaying Nak after the last progress
-    output logic err_dl_protocol_o
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             link_reset_i,
+    input  logic                             dl_active_i,
+    input  hnt_dll_dllp_t [DllDllpSlots-1:0] dllp_i,
+    input  hnt_dll_seq_t                     sent_seq_i,        // newest TLP sent whole
+    input  hnt_dll_seq_t                     started_seq_i,     // newest TLP started
+    output hnt_dll_seq_t                     ackd_seq_o,
+    output logic                             progress_o,
+    output logic                             nak_o,
+    output logic                             nak_pending_o,     // Nak in the state stage
+    output logic                             nak_counted_o,     // Nak counted in REPLAY_NUM
+    output logic                             all_acked_o,       // nothing started is left
+    output logic                             err_dl_protocol_o
 );
 
   localparam int unsigned Slots = DllDllpSlots;
@@ -70,6 +70,7 @@ module hnt_dll_replay_acknak
   end
 
   // STATE STAGE
+  hnt_dll_seq_t             ackd_next;
   hnt_dll_seq_t             ackd_q;
   hnt_dll_seq_t             window;
   hnt_dll_seq_t [Slots-1:0] offset;
@@ -95,11 +96,16 @@ module hnt_dll_replay_acknak
     end
   end
 
+  // The comparison with the newest started TLP is made per slot beside the
+  // window check and selected like ACKD_SEQ, so no 12-bit compare follows
+  // the select.
   always_comb begin
-    ackd_next_o = ackd_q;
+    ackd_next   = ackd_q;
+    all_acked_o = ackd_q == started_seq_i;
     for (int slot = 0; slot < Slots; slot++) begin
       if (valid[slot]) begin
-        ackd_next_o = seq_q[slot];
+        ackd_next   = seq_q[slot];
+        all_acked_o = seq_q[slot] == started_seq_i;
       end
     end
   end
@@ -145,7 +151,7 @@ module hnt_dll_replay_acknak
       ackd_q            <= '1;
       err_dl_protocol_o <= 1'b0;
     end else begin
-      ackd_q            <= ackd_next_o;
+      ackd_q            <= ackd_next;
       err_dl_protocol_o <= (act_q & ~valid) != '0;
     end
   end
@@ -157,9 +163,11 @@ module hnt_dll_replay_acknak
   default disable iff (!rst_n || link_reset_i); window_under_half :
   assert property (window < SeqW'(MaxUnacked));
   ackd_inside_window :
-  assert property (SeqW'(ackd_next_o - ackd_q) <= window);
+  assert property (SeqW'(ackd_next - ackd_q) <= window);
   progress_moves_ackd :
-  assert property (progress_o == (ackd_next_o != ackd_q));
+  assert property (progress_o == (ackd_next != ackd_q));
+  all_acked_matches :
+  assert property (all_acked_o == (ackd_next == started_seq_i));
   progress_has_a_slot :
   assert property (progress_o == (advances != '0));
 `endif
