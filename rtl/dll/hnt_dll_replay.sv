@@ -542,7 +542,7 @@ module hnt_dll_replay
   logic [   QuietW-1:0] quiet_q;
   logic                 start_ok_q;
   logic                 lane_stop_q;
-  logic [NewCountW-1:0] new_count_next;
+  logic [NewCountW-1:0] new_count_pushed;
 
   always_comb begin
     case (cfg_i.mps)
@@ -573,8 +573,9 @@ module hnt_dll_replay
       (PtrW + 1)'(incoming_left_q);
   assign room_busy = (PtrW + 1)'(RingLanes - InFlightLanes) - (PtrW + 1)'(largest_lanes);
   assign room_quiet = (PtrW + 1)'(RingLanes - QuietLanes) - (PtrW + 1)'(largest_lanes);
-  assign new_count_next = new_count + NewCountW'(in_valid_i[0]) + NewCountW'(in_valid_i[1]) -
-      NewCountW'(new_pop[0]) - NewCountW'(new_pop[1]);
+  // The level counts this cycle's pushes but not its pops, which keeps the
+  // mux's take off the path and stops the framer at most two lanes early.
+  assign new_count_pushed = new_count + NewCountW'(in_valid_i[0]) + NewCountW'(in_valid_i[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,7 +592,7 @@ module hnt_dll_replay
       start_ok_q <= state_q == RpIdle && !trigger &&
           (lanes_committed <= room_busy ||
            (quiet_q == QuietW'(QuietCycles) && lanes_committed <= room_quiet));
-      lane_stop_q <= new_count_next > NewCountW'(NewLanes - StopFree);
+      lane_stop_q <= new_count_pushed > NewCountW'(NewLanes - StopFree);
       incoming_left_q <= incoming_left_next;
       if (start_ok_q || lane_stop_q) begin
         quiet_q <= '0;
