@@ -77,11 +77,11 @@ module hnt_dll_replay
 
   // ACK AND NAK
   hnt_dll_seq_t             ackd_seq;
-  hnt_dll_seq_t             ackd_next;
   logic                     progress;
   logic                     nak_valid;
   logic                     nak_pending;
   logic                     nak_counted;
+  logic                     all_acked;
 
   hnt_dll_replay_acknak u_acknak (
       .clk              (clk),
@@ -92,11 +92,11 @@ module hnt_dll_replay
       .sent_seq_i       (sent_seq_q),
       .started_seq_i    (started_seq_q),
       .ackd_seq_o       (ackd_seq),
-      .ackd_next_o      (ackd_next),
       .progress_o       (progress),
       .nak_o            (nak_valid),
       .nak_pending_o    (nak_pending),
       .nak_counted_o    (nak_counted),
+      .all_acked_o      (all_acked),
       .err_dl_protocol_o(err_dl_protocol_o)
   );
 
@@ -218,8 +218,30 @@ module hnt_dll_replay
   end
 
   // RECORDS
-  logic [DllLanes-1:0][PtrW-1:0] record_rdata;
-  logic                          read_bank_q;
+  // The record write is registered to keep the table's write decode off the
+  // take path. ACKD_SEQ reaches a new TLP at the earliest two cycles after
+  // its end is taken, and its record is read one cycle later still, so the
+  // read never misses the write.
+  logic [DllLanes-1:0][    PtrW-1:0] record_rdata;
+  logic                              read_bank_q;
+  logic [DllLanes-1:0]               record_we_q;
+  logic [DllLanes-1:0][RecordAw-1:0] record_waddr_q;
+  logic [DllLanes-1:0][    PtrW-1:0] record_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_we_q <= '0;
+    end else if (link_reset_i) begin
+      record_we_q <= '0;
+    end else begin
+      record_we_q <= record_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_waddr_q <= record_waddr;
+    record_wdata_q <= record_wdata;
+  end
 
   for (genvar bank = 0; bank < DllLanes; bank++) begin : g_record
     hnt_ram_1r1w #(
@@ -227,9 +249,9 @@ module hnt_dll_replay
         .Width(PtrW)
     ) u_record (
         .clk    (clk),
-        .we_i   (record_we[bank]),
-        .waddr_i(record_waddr[bank]),
-        .wdata_i(record_wdata[bank]),
+        .we_i   (record_we_q[bank]),
+        .waddr_i(record_waddr_q[bank]),
+        .wdata_i(record_wdata_q[bank]),
         .re_i   (lookup_q && ackd_seq[0] == bank[0]),
         .raddr_i(ackd_seq[RecordAw:1]),
         .rdata_o(record_rdata[bank])
@@ -349,7 +371,7 @@ module hnt_dll_replay
   assign expiry  = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
   // A Nak or an expiry that leaves nothing unacknowledged starts no replay.
   // A TLP still open on the port counts as unacknowledged.
-  assign trigger = (nak_valid || expiry) && ackd_next != started_seq_q;
+  assign trigger = (nak_valid || expiry) && !all_acked;
 
   // No TLP may start while a Nak is on its way through the Ack/Nak stages or
   // the timer expires, so the replay follows the TLP in progress when the
@@ -374,7 +396,7 @@ module hnt_dll_replay
   // progress, and an expiry counts after the slots. A trigger that finds a
   // replay already pending joins it and is not counted again, unless it made
   // progress first.
-  assign replay_counts = (nak_counted || (expiry && ackd_next != started_seq_q)) &&
+  assign replay_counts = (nak_counted || (expiry && !all_acked)) &&
       !(state_q == RpWait && !progress);
   assign rollover = replay_counts && replay_num_base == 2'd3;
 
@@ -483,7 +505,9 @@ module hnt_dll_replay
       end
 
       // REPLAY_TIMER
-      if (!unacked || progress || trigger || state_q == RpWait) begin
+      // A Nak that acknowledges everything also clears it, one cycle before
+      // the empty buffer would, which keeps the full trigger off this path.
+      if (!unacked || progress || nak_valid || expiry || state_q == RpWait) begin
         timer_q <= '0;
       end else if (!phy_recovery_i && timer_q != '1) begin
         timer_q <= timer_q + 1'b1;
@@ -518,7 +542,7 @@ module hnt_dll_replay
   logic [   QuietW-1:0] quiet_q;
   logic                 start_ok_q;
   logic                 lane_stop_q;
-  logic [NewCountW-1:0] new_count_next;
+  logic [NewCountW-1:0] new_count_pushed;
 
   always_comb begin
     case (cfg_i.mps)
@@ -549,8 +573,9 @@ module hnt_dll_replay
       (PtrW + 1)'(incoming_left_q);
   assign room_busy = (PtrW + 1)'(RingLanes - InFlightLanes) - (PtrW + 1)'(largest_lanes);
   assign room_quiet = (PtrW + 1)'(RingLanes - QuietLanes) - (PtrW + 1)'(largest_lanes);
-  assign new_count_next = new_count + NewCountW'(in_valid_i[0]) + NewCountW'(in_valid_i[1]) -
-      NewCountW'(new_pop[0]) - NewCountW'(new_pop[1]);
+  // The level counts this cycle's pushes but not its pops, which keeps the
+  // mux's take off the path and stops the framer at most two lanes early.
+  assign new_count_pushed = new_count + NewCountW'(in_valid_i[0]) + NewCountW'(in_valid_i[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,7 +592,7 @@ module hnt_dll_replay
       start_ok_q <= state_q == RpIdle && !trigger &&
           (lanes_committed <= room_busy ||
            (quiet_q == QuietW'(QuietCycles) && lanes_committed <= room_quiet));
-      lane_stop_q <= new_count_next > NewCountW'(NewLanes - StopFree);
+      lane_stop_q <= new_count_pushed > NewCountW'(NewLanes - StopFree);
       incoming_left_q <= incoming_left_next;
       if (start_ok_q || lane_stop_q) begin
         quiet_q <= '0;
@@ -606,6 +631,9 @@ module hnt_dll_replay
   assert property (rd_valid != '0 |-> ring_wr == '0);
   queue_has_room :
   assert property (queue_used <= (QueueCountW + 1)'(QueueLanes));
+  record_read_after_write :
+  assert property (lookup_q && record_we_q[ackd_seq[0]] |->
+                   record_waddr_q[ackd_seq[0]] != ackd_seq[RecordAw:1]);
   rollover_asks_retrain :
   assert property (err_rollover_o == retrain_req_o);
 `endif
