@@ -510,6 +510,11 @@ module hnt_dll_tb;
   int unsigned mon_len;
   longint      mon_start_cycle;
   bit          mon_replay;  // the open TLP is a replayed one
+  bit          replay_run;  // the last TLP started on the PHY port was a replayed one
+  logic [11:0] replay_prev;  // its sequence number
+  int unsigned replay_triggers;  // valid Naks with TLPs outstanding, and timeouts
+  longint      replay_trigger_last;  // cycle of the last of them
+  longint      replay_prev_cycle;  // start of the last replayed TLP
   bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
   bit          beat_tlp;  // and TLP lanes
   bit          beat_new;  // of a new TLP
@@ -653,6 +658,35 @@ module hnt_dll_tb;
     link.send_dllp_to_partner(body, crc, cycle);
   endfunction
 
+  // Replays go oldest first and in order. A TLP may be left out only if it is
+  // acknowledged, and a replay may go back only after a new Nak or timeout.
+  // ACKD_SEQ at the port runs ahead of the block's, which only eases this. A
+  // trigger up to 8 cycles before the previous start counts, because that
+  // start may already have been on its way when the Nak arrived.
+  function automatic void replay_order_check(logic [11:0] seq);
+    bit acked_before;  // every TLP before seq is acknowledged
+    if (trace)
+      $display("%0d replayed TLP %0d starts: run %0d, previous %0d, last trigger %0d, ACKD_SEQ %0d", cycle, seq,
+               replay_run, replay_prev, replay_trigger_last, rm.ackd);
+    acked_before = seq_dist(rm.ackd, 12'(seq - 1)) < 2048;
+    if (replay_run && seq == 12'(replay_prev + 1)) begin
+      // next in order
+    end else if (replay_run && seq_dist(seq, replay_prev) >= 2 && seq_dist(seq, replay_prev) < 2048) begin
+      if (!acked_before)
+        rm.fail($sformatf("replay jumped from %0d to %0d over unacknowledged TLPs (ACKD_SEQ %0d)", replay_prev,
+                          seq, rm.ackd));
+    end else begin
+      if (replay_run && replay_trigger_last + 8 < replay_prev_cycle)
+        rm.fail($sformatf("replay went back from %0d to %0d with no Nak or timeout between", replay_prev, seq));
+      if (!acked_before && seq_dist(seq, 12'(rm.ackd + 1)) != 0)
+        rm.fail($sformatf("replay starts at %0d, not at the oldest unacknowledged TLP %0d", seq,
+                          12'(rm.ackd + 1)));
+    end
+    replay_run = 1;
+    replay_prev = seq;
+    replay_prev_cycle = cycle;
+  endfunction
+
   function automatic void phy_tx_cycle();
     if (!phy_link_up || !phy_up_q) begin
       mon_open = 0;
@@ -687,10 +721,13 @@ module hnt_dll_tb;
         mon_len = phy_tx_len[lane];
         mon_start_cycle = cycle;
         mon_replay = (phy_tx_seq[lane] != 12'(rm.sent_new));
-        if (mon_replay) beat_replay = 1;
-        else begin
+        if (mon_replay) begin
+          beat_replay = 1;
+          replay_order_check(phy_tx_seq[lane]);
+        end else begin
           beat_new = 1;
           started_new++;
+          replay_run = 0;
         end
         if (rep_since != 0 && phy_tx_seq[lane] != 12'(rm.sent_new)) begin
           int latency;
@@ -1020,13 +1057,19 @@ module hnt_dll_tb;
       end
       d = dllp_decode(phy_dllp_data[k]);
       if ((d.kind == KindAck || d.kind == KindNak) && dl_active) begin
-        if (!rm.apply_acknak(d.kind == KindNak, d.seq)) protocol = 1;
-        else if (d.kind == KindNak && rep_armed && seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)) > 0 &&
-                 rm.sent_new > 0) begin
-          rep_armed = 0;
-          rep_since = cycle;
-          rep_busy = mon_open;
-          rep_finish = 0;
+        if (!rm.apply_acknak(d.kind == KindNak, d.seq)) begin
+          protocol = 1;
+        end else if (d.kind == KindNak && seq_dist(12'(rm.nts()), 12'(rm.ackd + 1)) > 0 && rm.taken.size() > 0) begin
+          // A TLP open on the port or still inside counts as outstanding
+          replay_triggers++;
+          replay_trigger_last = cycle;
+          if (trace) $display("%0d replay trigger: Nak %0d", cycle, d.seq);
+          if (rep_armed && seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)) > 0 && rm.sent_new > 0) begin
+            rep_armed = 0;
+            rep_since = cycle;
+            rep_busy = mon_open;
+            rep_finish = 0;
+          end
         end
       end
       fc_model_dllp(d);
@@ -1181,7 +1224,11 @@ module hnt_dll_tb;
     end
     for (int b = 0; b < NumDllErr; b++) if (err_event[b]) rm.seen_err[b]++;
     if (trace && err_event != 0) $display("%0d err_event %b", cycle, err_event);
-    if (err_event[DllErrReplayTimeout]) timeout_cycles.push_back(cycle);
+    if (err_event[DllErrReplayTimeout]) begin
+      timeout_cycles.push_back(cycle);
+      replay_triggers++;
+      replay_trigger_last = cycle;
+    end
     if (err_event[DllErrReplayRollover]) rollover_cycles.push_back(cycle);
     if (retrain_req) begin
       retrain_count++;
@@ -1224,6 +1271,7 @@ module hnt_dll_tb;
       events_at_reset();
       link_down_cycle = cycle;
       started_new = 0;
+      replay_run = 0;
       update_reset();
       pred_cur = null;
       fc_model_reset();
@@ -1488,6 +1536,7 @@ module hnt_dll_tb;
     rm.new_epoch();
     rm.rx_q.delete();
     started_new = 0;
+    replay_run = 0;
     update_reset();
     rxo_open = 0;
     pred_cur = null;
