@@ -454,6 +454,26 @@
     min_checks = 300;
   endtask
 
+  // Link down while tx_wait holds the TL between TLPs (replay buffer full)
+  task automatic test_linkdown_wait();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.replay_limit = 16'd60000;
+    start(c);
+    for (int round = 0; round < 3; round++) begin
+      partner.acks_on = 0;
+      queue_tl(120, 2);
+      `WAIT_FOR(tx_wait && tx_valid && tx_sop[0], 5000, "tx_wait between TLPs")
+      wait_cycles($urandom_range(20, 1));
+      link_down();
+      partner.acks_on = 1;
+      link_up_wait();
+    end
+    drain();
+    require(rm.lost_tx > 0, "TLPs lost at link down");
+    min_checks = 100;
+  endtask
+
   task automatic test_linkdown_rx();
     hnt_dll_cfg_t c;
     c = base_cfg();
@@ -658,6 +678,7 @@
       "scaled_16": test_scaled(2'b11);
       "linkdown_tx": test_linkdown_tx();
       "linkdown_rx": test_linkdown_rx();
+      "linkdown_wait": test_linkdown_wait();
       "reset_mid": test_reset_mid();
       "first_cycle": test_first_cycle();
       "dllp_burst": test_dllp_burst();
