@@ -1004,7 +1004,9 @@ module hnt_dll_tb;
     bit bad_tlp;
     bit bad_dllp;
     bit protocol;
+    bit fc_error;
     if (!settled) return;
+    fc_error = 0;
     bad_tlp = 0;
     bad_dllp = 0;
     protocol = 0;
@@ -1072,7 +1074,7 @@ module hnt_dll_tb;
           end
         end
       end
-      fc_model_dllp(d);
+      if (fc_model_dllp(d)) fc_error = 1;
     end
     if (trace && (bad_tlp || bad_dllp || protocol))
       $display("%0d expect events: Bad TLP %0d, Bad DLLP %0d, DL protocol %0d (fc_link_up %0d)", cycle, bad_tlp,
@@ -1080,6 +1082,8 @@ module hnt_dll_tb;
     if (bad_tlp) rm.exp_err[DllErrBadTlp]++;
     if (bad_dllp) rm.exp_err[DllErrBadDllp]++;
     if (protocol) rm.exp_err[DllErrDlProtocol]++;
+    if (fc_error) rm.exp_err[DllErrFcProtocol]++;
+    if (fc_error) recent_events.push_back('{when: cycle, bit_index: DllErrFcProtocol});
     if (bad_tlp) recent_events.push_back('{when: cycle, bit_index: DllErrBadTlp});
     if (bad_dllp) recent_events.push_back('{when: cycle, bit_index: DllErrBadDllp});
     if (protocol) recent_events.push_back('{when: cycle, bit_index: DllErrDlProtocol});
@@ -1111,29 +1115,50 @@ module hnt_dll_tb;
     fcm_stable = 0;
   endfunction
 
-  function automatic void fc_model_dllp(dllp_t d);
-    int unsigned hshift, dshift, hwidth, dwidth;
-    if (!(d.kind inside {KindInit1, KindInit2, KindUpdate})) return;
-    hshift = scaled_expected ? scale_shift(d.hdr_scale) : 0;
-    dshift = scaled_expected ? scale_shift(d.data_scale) : 0;
+  // Partner limits as the block takes them; returns 1 for a Flow Control
+  // Protocol Error, which leaves the whole DLLP ignored
+  function automatic bit fc_model_dllp(dllp_t d);
+    int unsigned hshift, dshift, hwidth, dwidth, hlimit, dlimit, hcons, dcons;
+    if (!(d.kind inside {KindInit1, KindInit2, KindUpdate})) return 0;
+
     // The InitFC1 that ends the feature exchange may sit on the port while the
     // state still shows DL_Feature, so it is taken there too.
     if ((d.kind == KindInit1 || d.kind == KindInit2) && !fcm_rcvd[d.fc] &&
         (status.state == DlFeature || status.state == DlInit1 || status.state == DlInit2)) begin
+      hshift = scaled_expected ? scale_shift(d.hdr_scale) : 0;
+      dshift = scaled_expected ? scale_shift(d.data_scale) : 0;
+      hwidth = 8 + hshift;
+      dwidth = 12 + dshift;
+      hlimit = int'(d.hdr_fc) << hshift;
+      dlimit = int'(d.data_fc) << dshift;
+      if (hlimit > (1 << (hwidth - 1)) - 1 || dlimit > (1 << (dwidth - 1)) - 1) return 1;
       fcm_rcvd[d.fc] = 1;
       fcm_hdr_scale[d.fc] = d.hdr_scale;
       fcm_data_scale[d.fc] = d.data_scale;
       fcm_inf_hdr[d.fc] = (d.hdr_fc == 0);
       fcm_inf_data[d.fc] = (d.data_fc == 0);
-      fcm_limit_hdr[d.fc] = int'(d.hdr_fc) << hshift;
-      fcm_limit_data[d.fc] = int'(d.data_fc) << dshift;
+      fcm_limit_hdr[d.fc] = hlimit;
+      fcm_limit_data[d.fc] = dlimit;
+      return 0;
     end
+
     if (d.kind == KindUpdate && (status.state == DlInit2 || status.state == DlActive) && fcm_rcvd[d.fc]) begin
+      if (scaled_expected && (d.hdr_scale != fcm_hdr_scale[d.fc] || d.data_scale != fcm_data_scale[d.fc]))
+        return 1;
+      hshift = scaled_expected ? scale_shift(fcm_hdr_scale[d.fc]) : 0;
+      dshift = scaled_expected ? scale_shift(fcm_data_scale[d.fc]) : 0;
       hwidth = 8 + hshift;
       dwidth = 12 + dshift;
-      if (!fcm_inf_hdr[d.fc]) fcm_limit_hdr[d.fc] = (int'(d.hdr_fc) << hshift) % (1 << hwidth);
-      if (!fcm_inf_data[d.fc]) fcm_limit_data[d.fc] = (int'(d.data_fc) << dshift) % (1 << dwidth);
+      hlimit = (int'(d.hdr_fc) << hshift) % (1 << hwidth);
+      dlimit = (int'(d.data_fc) << dshift) % (1 << dwidth);
+      hcons = full_cons_hdr[d.fc] % (1 << hwidth);
+      dcons = full_cons_data[d.fc] % (1 << dwidth);
+      if (!fcm_inf_hdr[d.fc] && (hlimit - hcons) % (1 << hwidth) > (1 << (hwidth - 1)) - 1) return 1;
+      if (!fcm_inf_data[d.fc] && (dlimit - dcons) % (1 << dwidth) > (1 << (dwidth - 1)) - 1) return 1;
+      if (!fcm_inf_hdr[d.fc]) fcm_limit_hdr[d.fc] = hlimit;
+      if (!fcm_inf_data[d.fc]) fcm_limit_data[d.fc] = dlimit;
     end
+    return 0;
   endfunction
 
   function automatic int unsigned fc_field(int unsigned limit, int unsigned consumed, int unsigned width,

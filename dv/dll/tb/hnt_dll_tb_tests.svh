@@ -326,6 +326,42 @@
     min_checks = 800;
   endtask
 
+  // FLOW CONTROL PROTOCOL ERRORS: UpdateFCs with another scale or beyond
+  // the allowed outstanding credits, each ignored whole
+  task automatic test_fc_errors();
+    start(base_cfg());
+    require(status.scaled_fc, "Scaled Flow Control active");
+    queue_tl(800, 0);
+    queue_partner(300, 0);
+    for (int k = 0; k < 30; k++) begin
+      logic [1:0] hs, ds;
+      logic [7:0] hfc;
+      logic [11:0] dfc;
+      int unsigned t;
+      wait_cycles($urandom_range(120, 40));
+      if (!dl_active) continue;
+      t = $urandom_range(1, 0);
+      // own_fields() records what it returns as advertised, which these are not
+      begin
+        int unsigned adv_hdr_was, adv_data_was;
+        adv_hdr_was = partner.adv_hdr[t];
+        adv_data_was = partner.adv_data[t];
+        partner.own_fields(t, hs, hfc, ds, dfc);
+        partner.adv_hdr[t] = adv_hdr_was;
+        partner.adv_data[t] = adv_data_was;
+      end
+      case (k % 3)
+        0: partner.inject_dllp(dllp_fc(KindUpdate, t, 2'b10, hfc, 2'b10, dfc));
+        1: partner.inject_dllp(dllp_fc(KindUpdate, t, hs, 8'(full_cons_hdr[t] + 200), ds, dfc));
+        default: partner.inject_dllp(dllp_fc(KindUpdate, t, hs, hfc, ds, 12'(full_cons_data[t] + 3000)));
+      endcase
+    end
+    drain();
+    require(rm.exp_err[DllErrFcProtocol] >= 20, $sformatf("Flow Control Protocol Errors presented: %0d",
+                                                          rm.exp_err[DllErrFcProtocol]));
+    min_checks = 1100;
+  endtask
+
   // NAK OR ACK DURING A REPLAY
   task automatic test_overlap(bit second_nak);
     hnt_dll_cfg_t c;
@@ -665,6 +701,7 @@
       "nullified": test_nullified();
       "bad_dllp": test_bad_dllp();
       "acknak_range": test_acknak_range();
+      "fc_errors": test_fc_errors();
       "nak_in_replay": test_overlap(1);
       "ack_in_replay": test_overlap(0);
       "replay_full": fill_ring(200, 2, 50);
