@@ -260,9 +260,9 @@ package hnt_dll_tb_pkg;
       d.reserved_zero = (b1 == 8'h00) && (b2[7:4] == 4'h0);
     end else if (b0 == 8'h02) begin
       d.kind = KindFeature;
-    end else if (b0[7:6] != 2'b00 && b0[5:4] != 2'b11) begin
+    end else if (b0[7:6] != 2'b00 && b0[5:4] != 2'b11 && b0[3:0] == 4'h0) begin
+      // FC DLLPs of VC0 only; another VC or a nonzero bit 3 is another DLLP
       d.kind = (b0[7:6] == 2'b01) ? KindInit1 : (b0[7:6] == 2'b11) ? KindInit2 : KindUpdate;
-      d.reserved_zero = (b0[3:0] == 4'h0);
     end
     return d;
   endfunction

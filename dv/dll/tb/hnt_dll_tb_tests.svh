@@ -605,6 +605,21 @@
     min_checks = 900;
   endtask
 
+  // DLLPS THE BLOCK DROPS WITH NO EVENT: NOP, vendor-specific, power
+  // management, another VC, reserved encodings
+  task automatic test_dllp_other();
+    logic [7:0] types[10] = '{8'h31, 8'h30, 8'h20, 8'h23, 8'h41, 8'h83, 8'h91, 8'hE5, 8'h01, 8'h70};
+    start(base_cfg());
+    queue_tl(400, 0);
+    queue_partner(400, 0);
+    for (int k = 0; k < 200; k++) begin
+      wait_cycles($urandom_range(12, 2));
+      partner.inject_dllp({8'($urandom), 8'($urandom), 8'($urandom), types[k % 10]});
+    end
+    drain();
+    min_checks = 800;
+  endtask
+
   // EIGHT DLLPS A CYCLE
   task automatic test_dllp_burst();
     start(base_cfg());
@@ -719,6 +734,7 @@
       "reset_mid": test_reset_mid();
       "first_cycle": test_first_cycle();
       "dllp_burst": test_dllp_burst();
+      "dllp_other": test_dllp_other();
       "updatefc_required": test_updatefc_required();
       "random": test_random();
       "replay_latency": test_replay_latency();
