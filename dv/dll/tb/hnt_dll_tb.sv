@@ -1404,7 +1404,7 @@ module hnt_dll_tb;
 
   // Outputs while rst_n is asserted
   a_reset_outputs :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> tx_wait && !rx_valid && !fc_link_up && !fc_limit_valid &&
+  assert property (@(posedge clk) !rst_n |-> tx_wait && !rx_valid && !fc_link_up && !fc_limit_valid &&
                    !fc_update_ack && !phy_tx_valid && !retrain_req && !cfg_ack && err_event == '0)
   else tb_fail("an output is active while rst_n is asserted");
 
