@@ -1213,7 +1213,7 @@ module hnt_dll_tb;
     else fcm_stable = 0;
     fcm_prev = want;
     fcm_prev_uncounted = uncounted_most;
-    if (fcm_stable < 8) return;
+    if (fcm_stable < 5) return;
     match = 0;
     for (int unsigned k = 0; k <= uncounted_most && !match; k++) if (fc_limit == fc_expected(k)) match = 1;
     if (!match) begin
