@@ -533,6 +533,11 @@ module hnt_dll_tb;
   ack_wait_t   ack_wait_q[$];
   bit          ack_late_seen;
   longint      nak_wait_since;  // a Nak became due, none sent yet
+  longint      dup_wait_since;  // a duplicate made an Ack due at once
+  bit          dup_busy;
+  longint      dup_finish;
+  int          fig_dup_worst = -1;
+  int unsigned fig_dup_count;
 
   function automatic int unsigned header_len(logic [31:0] dw0);
     int unsigned length;
@@ -548,6 +553,10 @@ module hnt_dll_tb;
     if (nak_busy) begin
       nak_finish = cycle - nak_wait_since;
       nak_busy = 0;
+    end
+    if (dup_busy) begin
+      dup_finish = cycle - dup_wait_since;
+      dup_busy = 0;
     end
     if (rep_busy) begin
       rep_finish = cycle - rep_since;
@@ -635,6 +644,16 @@ module hnt_dll_tb;
           fig_nak_count++;
           if (latency_limits_on && latency > 16)
             rm.fail($sformatf("Nak %0d cycles after the bad TLP, beyond a TLP in progress", latency));
+        end
+        if (dup_wait_since != 0) begin
+          int latency;
+          latency = int'(cycle - dup_wait_since - dup_finish);
+          if (latency > fig_dup_worst) fig_dup_worst = latency;
+          fig_dup_count++;
+          if (latency_limits_on && latency > 16)
+            rm.fail($sformatf("Ack %0d cycles after a duplicate TLP, beyond a TLP in progress", latency));
+          dup_wait_since = 0;
+          dup_busy = 0;
         end
         mon_last_ack = d.seq;
         mon_ack_seen = 1;
@@ -1031,7 +1050,13 @@ module hnt_dll_tb;
               $display("%0d PHY end of seq %0d in lane %0d (bad %0d, compare %0d), NEXT_RCV_SEQ %0d", cycle,
                        pk_end[lane].seq, lane, pk_end[lane].bad, pred_cur.compare, rm.rx_next);
             rm.nak_new = 0;
+            rm.dup_new = 0;
             if (rm.rx_decide(pred_cur)) bad_tlp = 1;
+            if (rm.dup_new && dup_wait_since == 0) begin
+              dup_wait_since = cycle;
+              dup_busy = mon_open;
+              dup_finish = 0;
+            end
             if (rm.nak_new && nak_wait_since == 0) begin
               nak_wait_since = cycle;
               nak_busy = mon_open;
@@ -1303,6 +1328,7 @@ module hnt_dll_tb;
       mon_ack_seen = 0;
       ack_wait_q.delete();
       nak_wait_since = 0;
+      dup_wait_since = 0;
     end
     if (fc_link_up && !up_q) begin
       rm.rx_q.delete();
@@ -1571,6 +1597,7 @@ module hnt_dll_tb;
     mon_ack_seen = 0;
     ack_wait_q.delete();
     nak_wait_since = 0;
+    dup_wait_since = 0;
   endfunction
 
   task automatic reset_block(hnt_dll_cfg_t c, bit bring_up = 1);
@@ -1711,9 +1738,9 @@ module hnt_dll_tb;
     $display("SUMMARY replays seen %0d, partner replays %0d, partner duplicates %0d, Naks from the block %0d, DLLP cycles with eight %0d",
              rm.replays_seen, partner.replays, partner.duplicates, partner.naks_sent, pk_full_slots);
     $display("SUMMARY events seen %p expected %p, retrain requests %0d", rm.seen_err, rm.exp_err, retrain_count);
-    $display("SUMMARY worst receive latency %0d, worst Nak latency %0d of %0d, worst replay start %0d of %0d, worst required UpdateFC %0d of %0d",
+    $display("SUMMARY worst receive latency %0d, worst Nak latency %0d of %0d, worst replay start %0d of %0d, worst required UpdateFC %0d of %0d, worst Ack after a duplicate %0d of %0d",
              fig_rx_latency, fig_nak_worst, fig_nak_count, fig_rep_worst, fig_rep_count, fig_update_required,
-             update_required_count);
+             update_required_count, fig_dup_worst, fig_dup_count);
     foreach (link.faults[f]) $display("SUMMARY link: %s %0d", f, link.faults[f]);
     $display("SUMMARY %0d checks (minimum %0d), %0d model errors, %0d partner errors, %0d testbench errors",
              rm.checks, min_checks, rm.errors, partner.errors, tb_errors);

@@ -324,6 +324,7 @@ package hnt_dll_tb_pkg;
     logic [11:0] rx_next;
     bit          rx_nak_sched;
     bit          nak_new;  // the last decision scheduled a Nak
+    bit          dup_new;  // the last decision was a duplicate, an Ack is due at once
     int unsigned rx_open;  // a TLP start presented in DL_Up and its end not yet
     rx_expect    rx_cur[2];
     int unsigned lost_rx;
@@ -411,6 +412,7 @@ package hnt_dll_tb_pkg;
       e.accepted = 0;
       if (seq_dist(rx_next, w.seq) >= 1 && seq_dist(rx_next, w.seq) <= 2048) begin
         rx_dups++;
+        dup_new = 1;
         return 0;
       end
       if (!rx_nak_sched) begin

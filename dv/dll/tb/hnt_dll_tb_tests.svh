@@ -175,11 +175,13 @@
   task automatic test_duplicates();
     start(base_cfg());
     expect_no_timeout = 0;
+    latency_limits_on = 1;
     partner.replay_limit = 250;
     link.partner_acknak_drop = 1;
     queue_partner(60, 0);
     wait_cycles(1500);
     require(rm.rx_dups > 0, "duplicates reached the block");
+    require(fig_dup_count > 0, "Ack latency after a duplicate measured");
     link.partner_acknak_drop = 0;
     traffic(100, 100, 0);
     min_checks = 200;
