@@ -1489,6 +1489,93 @@ module hnt_dll_tb;
   assert property (@(posedge clk) sva_on && phy_tx_valid && phy_tx_sop[0] && !phy_tx_eop[0] |-> !phy_tx_dllp[1] && !phy_tx_sop[1])
   else tb_fail("lane 1 starts a packet inside a TLP that started in lane 0");
 
+  // Packet framing state after each transferred beat, for the assertions
+  logic phy_tx_inside;  // a TLP on the PHY transmit port continues into the next beat
+  logic rx_inside;  // a TLP at the TL receive port continues into the next beat
+  logic link_was_up;  // phy_link_up of the last edge
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      phy_tx_inside <= 1'b0;
+      rx_inside <= 1'b0;
+      link_was_up <= 1'b0;
+    end else begin
+      // The block may finish a beat or two after phy_link_up falls, and then
+      // drops what is left, so the state clears after two cycles of link down.
+      link_was_up <= phy_link_up;
+      if (!phy_link_up && !link_was_up) phy_tx_inside <= 1'b0;
+      else if (phy_tx_valid && phy_tx_ready) begin
+        logic open_now;
+        open_now = phy_tx_inside;
+        for (int lane = 0; lane < DllLanes; lane++) begin
+          if (phy_tx_sop[lane]) open_now = 1'b1;
+          if (phy_tx_eop[lane]) open_now = 1'b0;
+        end
+        phy_tx_inside <= open_now;
+      end
+      if (!fc_link_up) rx_inside <= 1'b0;
+      else if (rx_valid) begin
+        logic open_now;
+        open_now = rx_inside;
+        for (int lane = 0; lane < DllLanes; lane++) begin
+          if (rx_sop[lane]) open_now = 1'b1;
+          if (rx_eop[lane]) open_now = 1'b0;
+        end
+        rx_inside <= open_now;
+      end
+    end
+
+  a_phy_tx_no_gap :
+  assert property (@(posedge clk) sva_on && phy_link_up && $past(phy_link_up) && phy_tx_inside |-> phy_tx_valid)
+  else tb_fail("gap inside a TLP on the PHY transmit port");
+
+  a_phy_tx_lane0_inside :
+  assert property (@(posedge clk) sva_on && phy_tx_valid && phy_tx_inside |-> !phy_tx_sop[0] && !phy_tx_dllp[0])
+  else tb_fail("lane 0 starts a packet while a TLP continues into it");
+
+  a_phy_tx_end_outside :
+  assert property (@(posedge clk) sva_on && phy_tx_valid && !phy_tx_inside |-> !(phy_tx_eop[0] && !phy_tx_sop[0]))
+  else tb_fail("lane 0 ends a TLP that never started");
+
+  a_rx_lane0_inside :
+  assert property (@(posedge clk) sva_on && fc_link_up && rx_valid && rx_inside |-> !rx_sop[0])
+  else tb_fail("TL receive lane 0 starts a TLP while one continues into it");
+
+  a_rx_end_outside :
+  assert property (@(posedge clk) sva_on && fc_link_up && rx_valid && !rx_inside |-> !(rx_eop[0] && !rx_sop[0]))
+  else tb_fail("TL receive lane 0 ends a TLP that never started");
+
+  // fc_limit against the TL model's own consumption, after the link's first strobe
+  a_limit_ph :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_hdr[0]
+                   |-> 8'(fc_limit.ph - tl_cons_hdr[0]) <= 8'd127)
+  else tb_fail("fc_limit.ph grants more than 127 outstanding");
+
+  a_limit_nph :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_hdr[1]
+                   |-> 8'(fc_limit.nph - tl_cons_hdr[1]) <= 8'd127)
+  else tb_fail("fc_limit.nph grants more than 127 outstanding");
+
+  a_limit_cplh :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_hdr[2]
+                   |-> 8'(fc_limit.cplh - tl_cons_hdr[2]) <= 8'd127)
+  else tb_fail("fc_limit.cplh grants more than 127 outstanding");
+
+  a_limit_pd :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_data[0]
+                   |-> 12'(fc_limit.pd - tl_cons_data[0]) <= 12'd2047)
+  else tb_fail("fc_limit.pd grants more than 2,047 outstanding");
+
+  a_limit_npd :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_data[1]
+                   |-> 12'(fc_limit.npd - tl_cons_data[1]) <= 12'd2047)
+  else tb_fail("fc_limit.npd grants more than 2,047 outstanding");
+
+  a_limit_cpld :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_data[2]
+                   |-> 12'(fc_limit.cpld - tl_cons_data[2]) <= 12'd2047)
+  else tb_fail("fc_limit.cpld grants more than 2,047 outstanding");
+
   // TL transmit: the TL model holds a beat under tx_wait
   a_tl_hold :
   assert property (@(posedge clk) sva_on && tx_valid && tx_wait |=> !sva_on || (tx_valid && $stable(tx_data) && $stable(tx_sop) &&
