@@ -510,6 +510,11 @@ module hnt_dll_tb;
   int unsigned mon_len;
   longint      mon_start_cycle;
   bit          mon_replay;  // the open TLP is a replayed one
+  bit          replay_run;  // the last TLP started on the PHY port was a replayed one
+  logic [11:0] replay_prev;  // its sequence number
+  int unsigned replay_triggers;  // valid Naks with TLPs outstanding, and timeouts
+  longint      replay_trigger_last;  // cycle of the last of them
+  longint      replay_prev_cycle;  // start of the last replayed TLP
   bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
   bit          beat_tlp;  // and TLP lanes
   bit          beat_new;  // of a new TLP
@@ -528,6 +533,11 @@ module hnt_dll_tb;
   ack_wait_t   ack_wait_q[$];
   bit          ack_late_seen;
   longint      nak_wait_since;  // a Nak became due, none sent yet
+  longint      dup_wait_since;  // a duplicate made an Ack due at once
+  bit          dup_busy;
+  longint      dup_finish;
+  int          fig_dup_worst = -1;
+  int unsigned fig_dup_count;
 
   function automatic int unsigned header_len(logic [31:0] dw0);
     int unsigned length;
@@ -543,6 +553,10 @@ module hnt_dll_tb;
     if (nak_busy) begin
       nak_finish = cycle - nak_wait_since;
       nak_busy = 0;
+    end
+    if (dup_busy) begin
+      dup_finish = cycle - dup_wait_since;
+      dup_busy = 0;
     end
     if (rep_busy) begin
       rep_finish = cycle - rep_since;
@@ -631,6 +645,16 @@ module hnt_dll_tb;
           if (latency_limits_on && latency > 16)
             rm.fail($sformatf("Nak %0d cycles after the bad TLP, beyond a TLP in progress", latency));
         end
+        if (dup_wait_since != 0) begin
+          int latency;
+          latency = int'(cycle - dup_wait_since - dup_finish);
+          if (latency > fig_dup_worst) fig_dup_worst = latency;
+          fig_dup_count++;
+          if (latency_limits_on && latency > 16)
+            rm.fail($sformatf("Ack %0d cycles after a duplicate TLP, beyond a TLP in progress", latency));
+          dup_wait_since = 0;
+          dup_busy = 0;
+        end
         mon_last_ack = d.seq;
         mon_ack_seen = 1;
         nak_wait_since = 0;
@@ -651,6 +675,35 @@ module hnt_dll_tb;
       default: ;
     endcase
     link.send_dllp_to_partner(body, crc, cycle);
+  endfunction
+
+  // Replays go oldest first and in order. A TLP may be left out only if it is
+  // acknowledged, and a replay may go back only after a new Nak or timeout.
+  // ACKD_SEQ at the port runs ahead of the block's, which only eases this. A
+  // trigger up to 8 cycles before the previous start counts, because that
+  // start may already have been on its way when the Nak arrived.
+  function automatic void replay_order_check(logic [11:0] seq);
+    bit acked_before;  // every TLP before seq is acknowledged
+    if (trace)
+      $display("%0d replayed TLP %0d starts: run %0d, previous %0d, last trigger %0d, ACKD_SEQ %0d", cycle, seq,
+               replay_run, replay_prev, replay_trigger_last, rm.ackd);
+    acked_before = seq_dist(rm.ackd, 12'(seq - 1)) < 2048;
+    if (replay_run && seq == 12'(replay_prev + 1)) begin
+      // next in order
+    end else if (replay_run && seq_dist(seq, replay_prev) >= 2 && seq_dist(seq, replay_prev) < 2048) begin
+      if (!acked_before)
+        rm.fail($sformatf("replay jumped from %0d to %0d over unacknowledged TLPs (ACKD_SEQ %0d)", replay_prev,
+                          seq, rm.ackd));
+    end else begin
+      if (replay_run && replay_trigger_last + 8 < replay_prev_cycle)
+        rm.fail($sformatf("replay went back from %0d to %0d with no Nak or timeout between", replay_prev, seq));
+      if (!acked_before && seq_dist(seq, 12'(rm.ackd + 1)) != 0)
+        rm.fail($sformatf("replay starts at %0d, not at the oldest unacknowledged TLP %0d", seq,
+                          12'(rm.ackd + 1)));
+    end
+    replay_run = 1;
+    replay_prev = seq;
+    replay_prev_cycle = cycle;
   endfunction
 
   function automatic void phy_tx_cycle();
@@ -687,10 +740,13 @@ module hnt_dll_tb;
         mon_len = phy_tx_len[lane];
         mon_start_cycle = cycle;
         mon_replay = (phy_tx_seq[lane] != 12'(rm.sent_new));
-        if (mon_replay) beat_replay = 1;
-        else begin
+        if (mon_replay) begin
+          beat_replay = 1;
+          replay_order_check(phy_tx_seq[lane]);
+        end else begin
           beat_new = 1;
           started_new++;
+          replay_run = 0;
         end
         if (rep_since != 0 && phy_tx_seq[lane] != 12'(rm.sent_new)) begin
           int latency;
@@ -967,7 +1023,9 @@ module hnt_dll_tb;
     bit bad_tlp;
     bit bad_dllp;
     bit protocol;
+    bit fc_error;
     if (!settled) return;
+    fc_error = 0;
     bad_tlp = 0;
     bad_dllp = 0;
     protocol = 0;
@@ -992,7 +1050,13 @@ module hnt_dll_tb;
               $display("%0d PHY end of seq %0d in lane %0d (bad %0d, compare %0d), NEXT_RCV_SEQ %0d", cycle,
                        pk_end[lane].seq, lane, pk_end[lane].bad, pred_cur.compare, rm.rx_next);
             rm.nak_new = 0;
+            rm.dup_new = 0;
             if (rm.rx_decide(pred_cur)) bad_tlp = 1;
+            if (rm.dup_new && dup_wait_since == 0) begin
+              dup_wait_since = cycle;
+              dup_busy = mon_open;
+              dup_finish = 0;
+            end
             if (rm.nak_new && nak_wait_since == 0) begin
               nak_wait_since = cycle;
               nak_busy = mon_open;
@@ -1020,16 +1084,22 @@ module hnt_dll_tb;
       end
       d = dllp_decode(phy_dllp_data[k]);
       if ((d.kind == KindAck || d.kind == KindNak) && dl_active) begin
-        if (!rm.apply_acknak(d.kind == KindNak, d.seq)) protocol = 1;
-        else if (d.kind == KindNak && rep_armed && seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)) > 0 &&
-                 rm.sent_new > 0) begin
-          rep_armed = 0;
-          rep_since = cycle;
-          rep_busy = mon_open;
-          rep_finish = 0;
+        if (!rm.apply_acknak(d.kind == KindNak, d.seq)) begin
+          protocol = 1;
+        end else if (d.kind == KindNak && seq_dist(12'(rm.nts()), 12'(rm.ackd + 1)) > 0 && rm.taken.size() > 0) begin
+          // A TLP open on the port or still inside counts as outstanding
+          replay_triggers++;
+          replay_trigger_last = cycle;
+          if (trace) $display("%0d replay trigger: Nak %0d", cycle, d.seq);
+          if (rep_armed && seq_dist(12'(rm.sent_new), 12'(rm.ackd + 1)) > 0 && rm.sent_new > 0) begin
+            rep_armed = 0;
+            rep_since = cycle;
+            rep_busy = mon_open;
+            rep_finish = 0;
+          end
         end
       end
-      fc_model_dllp(d);
+      if (fc_model_dllp(d)) fc_error = 1;
     end
     if (trace && (bad_tlp || bad_dllp || protocol))
       $display("%0d expect events: Bad TLP %0d, Bad DLLP %0d, DL protocol %0d (fc_link_up %0d)", cycle, bad_tlp,
@@ -1037,6 +1107,8 @@ module hnt_dll_tb;
     if (bad_tlp) rm.exp_err[DllErrBadTlp]++;
     if (bad_dllp) rm.exp_err[DllErrBadDllp]++;
     if (protocol) rm.exp_err[DllErrDlProtocol]++;
+    if (fc_error) rm.exp_err[DllErrFcProtocol]++;
+    if (fc_error) recent_events.push_back('{when: cycle, bit_index: DllErrFcProtocol});
     if (bad_tlp) recent_events.push_back('{when: cycle, bit_index: DllErrBadTlp});
     if (bad_dllp) recent_events.push_back('{when: cycle, bit_index: DllErrBadDllp});
     if (protocol) recent_events.push_back('{when: cycle, bit_index: DllErrDlProtocol});
@@ -1068,29 +1140,50 @@ module hnt_dll_tb;
     fcm_stable = 0;
   endfunction
 
-  function automatic void fc_model_dllp(dllp_t d);
-    int unsigned hshift, dshift, hwidth, dwidth;
-    if (!(d.kind inside {KindInit1, KindInit2, KindUpdate})) return;
-    hshift = scaled_expected ? scale_shift(d.hdr_scale) : 0;
-    dshift = scaled_expected ? scale_shift(d.data_scale) : 0;
+  // Partner limits as the block takes them; returns 1 for a Flow Control
+  // Protocol Error, which leaves the whole DLLP ignored
+  function automatic bit fc_model_dllp(dllp_t d);
+    int unsigned hshift, dshift, hwidth, dwidth, hlimit, dlimit, hcons, dcons;
+    if (!(d.kind inside {KindInit1, KindInit2, KindUpdate})) return 0;
+
     // The InitFC1 that ends the feature exchange may sit on the port while the
     // state still shows DL_Feature, so it is taken there too.
     if ((d.kind == KindInit1 || d.kind == KindInit2) && !fcm_rcvd[d.fc] &&
         (status.state == DlFeature || status.state == DlInit1 || status.state == DlInit2)) begin
+      hshift = scaled_expected ? scale_shift(d.hdr_scale) : 0;
+      dshift = scaled_expected ? scale_shift(d.data_scale) : 0;
+      hwidth = 8 + hshift;
+      dwidth = 12 + dshift;
+      hlimit = int'(d.hdr_fc) << hshift;
+      dlimit = int'(d.data_fc) << dshift;
+      if (hlimit > (1 << (hwidth - 1)) - 1 || dlimit > (1 << (dwidth - 1)) - 1) return 1;
       fcm_rcvd[d.fc] = 1;
       fcm_hdr_scale[d.fc] = d.hdr_scale;
       fcm_data_scale[d.fc] = d.data_scale;
       fcm_inf_hdr[d.fc] = (d.hdr_fc == 0);
       fcm_inf_data[d.fc] = (d.data_fc == 0);
-      fcm_limit_hdr[d.fc] = int'(d.hdr_fc) << hshift;
-      fcm_limit_data[d.fc] = int'(d.data_fc) << dshift;
+      fcm_limit_hdr[d.fc] = hlimit;
+      fcm_limit_data[d.fc] = dlimit;
+      return 0;
     end
+
     if (d.kind == KindUpdate && (status.state == DlInit2 || status.state == DlActive) && fcm_rcvd[d.fc]) begin
+      if (scaled_expected && (d.hdr_scale != fcm_hdr_scale[d.fc] || d.data_scale != fcm_data_scale[d.fc]))
+        return 1;
+      hshift = scaled_expected ? scale_shift(fcm_hdr_scale[d.fc]) : 0;
+      dshift = scaled_expected ? scale_shift(fcm_data_scale[d.fc]) : 0;
       hwidth = 8 + hshift;
       dwidth = 12 + dshift;
-      if (!fcm_inf_hdr[d.fc]) fcm_limit_hdr[d.fc] = (int'(d.hdr_fc) << hshift) % (1 << hwidth);
-      if (!fcm_inf_data[d.fc]) fcm_limit_data[d.fc] = (int'(d.data_fc) << dshift) % (1 << dwidth);
+      hlimit = (int'(d.hdr_fc) << hshift) % (1 << hwidth);
+      dlimit = (int'(d.data_fc) << dshift) % (1 << dwidth);
+      hcons = full_cons_hdr[d.fc] % (1 << hwidth);
+      dcons = full_cons_data[d.fc] % (1 << dwidth);
+      if (!fcm_inf_hdr[d.fc] && (hlimit - hcons) % (1 << hwidth) > (1 << (hwidth - 1)) - 1) return 1;
+      if (!fcm_inf_data[d.fc] && (dlimit - dcons) % (1 << dwidth) > (1 << (dwidth - 1)) - 1) return 1;
+      if (!fcm_inf_hdr[d.fc]) fcm_limit_hdr[d.fc] = hlimit;
+      if (!fcm_inf_data[d.fc]) fcm_limit_data[d.fc] = dlimit;
     end
+    return 0;
   endfunction
 
   function automatic int unsigned fc_field(int unsigned limit, int unsigned consumed, int unsigned width,
@@ -1145,7 +1238,7 @@ module hnt_dll_tb;
     else fcm_stable = 0;
     fcm_prev = want;
     fcm_prev_uncounted = uncounted_most;
-    if (fcm_stable < 8) return;
+    if (fcm_stable < 5) return;
     match = 0;
     for (int unsigned k = 0; k <= uncounted_most && !match; k++) if (fc_limit == fc_expected(k)) match = 1;
     if (!match) begin
@@ -1181,7 +1274,11 @@ module hnt_dll_tb;
     end
     for (int b = 0; b < NumDllErr; b++) if (err_event[b]) rm.seen_err[b]++;
     if (trace && err_event != 0) $display("%0d err_event %b", cycle, err_event);
-    if (err_event[DllErrReplayTimeout]) timeout_cycles.push_back(cycle);
+    if (err_event[DllErrReplayTimeout]) begin
+      timeout_cycles.push_back(cycle);
+      replay_triggers++;
+      replay_trigger_last = cycle;
+    end
     if (err_event[DllErrReplayRollover]) rollover_cycles.push_back(cycle);
     if (retrain_req) begin
       retrain_count++;
@@ -1224,12 +1321,14 @@ module hnt_dll_tb;
       events_at_reset();
       link_down_cycle = cycle;
       started_new = 0;
+      replay_run = 0;
       update_reset();
       pred_cur = null;
       fc_model_reset();
       mon_ack_seen = 0;
       ack_wait_q.delete();
       nak_wait_since = 0;
+      dup_wait_since = 0;
     end
     if (fc_link_up && !up_q) begin
       rm.rx_q.delete();
@@ -1331,7 +1430,7 @@ module hnt_dll_tb;
 
   // Outputs while rst_n is asserted
   a_reset_outputs :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> tx_wait && !rx_valid && !fc_link_up && !fc_limit_valid &&
+  assert property (@(posedge clk) !rst_n |-> tx_wait && !rx_valid && !fc_link_up && !fc_limit_valid &&
                    !fc_update_ack && !phy_tx_valid && !retrain_req && !cfg_ack && err_event == '0)
   else tb_fail("an output is active while rst_n is asserted");
 
@@ -1389,6 +1488,93 @@ module hnt_dll_tb;
   a_dllp_inside :
   assert property (@(posedge clk) sva_on && phy_tx_valid && phy_tx_sop[0] && !phy_tx_eop[0] |-> !phy_tx_dllp[1] && !phy_tx_sop[1])
   else tb_fail("lane 1 starts a packet inside a TLP that started in lane 0");
+
+  // Packet framing state after each transferred beat, for the assertions
+  logic phy_tx_inside;  // a TLP on the PHY transmit port continues into the next beat
+  logic rx_inside;  // a TLP at the TL receive port continues into the next beat
+  logic link_was_up;  // phy_link_up of the last edge
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      phy_tx_inside <= 1'b0;
+      rx_inside <= 1'b0;
+      link_was_up <= 1'b0;
+    end else begin
+      // The block may finish a beat or two after phy_link_up falls, and then
+      // drops what is left, so the state clears after two cycles of link down.
+      link_was_up <= phy_link_up;
+      if (!phy_link_up && !link_was_up) phy_tx_inside <= 1'b0;
+      else if (phy_tx_valid && phy_tx_ready) begin
+        logic open_now;
+        open_now = phy_tx_inside;
+        for (int lane = 0; lane < DllLanes; lane++) begin
+          if (phy_tx_sop[lane]) open_now = 1'b1;
+          if (phy_tx_eop[lane]) open_now = 1'b0;
+        end
+        phy_tx_inside <= open_now;
+      end
+      if (!fc_link_up) rx_inside <= 1'b0;
+      else if (rx_valid) begin
+        logic open_now;
+        open_now = rx_inside;
+        for (int lane = 0; lane < DllLanes; lane++) begin
+          if (rx_sop[lane]) open_now = 1'b1;
+          if (rx_eop[lane]) open_now = 1'b0;
+        end
+        rx_inside <= open_now;
+      end
+    end
+
+  a_phy_tx_no_gap :
+  assert property (@(posedge clk) sva_on && phy_link_up && $past(phy_link_up) && phy_tx_inside |-> phy_tx_valid)
+  else tb_fail("gap inside a TLP on the PHY transmit port");
+
+  a_phy_tx_lane0_inside :
+  assert property (@(posedge clk) sva_on && phy_tx_valid && phy_tx_inside |-> !phy_tx_sop[0] && !phy_tx_dllp[0])
+  else tb_fail("lane 0 starts a packet while a TLP continues into it");
+
+  a_phy_tx_end_outside :
+  assert property (@(posedge clk) sva_on && phy_tx_valid && !phy_tx_inside |-> !(phy_tx_eop[0] && !phy_tx_sop[0]))
+  else tb_fail("lane 0 ends a TLP that never started");
+
+  a_rx_lane0_inside :
+  assert property (@(posedge clk) sva_on && fc_link_up && rx_valid && rx_inside |-> !rx_sop[0])
+  else tb_fail("TL receive lane 0 starts a TLP while one continues into it");
+
+  a_rx_end_outside :
+  assert property (@(posedge clk) sva_on && fc_link_up && rx_valid && !rx_inside |-> !(rx_eop[0] && !rx_sop[0]))
+  else tb_fail("TL receive lane 0 ends a TLP that never started");
+
+  // fc_limit against the TL model's own consumption, after the link's first strobe
+  a_limit_ph :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_hdr[0]
+                   |-> 8'(fc_limit.ph - tl_cons_hdr[0]) <= 8'd127)
+  else tb_fail("fc_limit.ph grants more than 127 outstanding");
+
+  a_limit_nph :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_hdr[1]
+                   |-> 8'(fc_limit.nph - tl_cons_hdr[1]) <= 8'd127)
+  else tb_fail("fc_limit.nph grants more than 127 outstanding");
+
+  a_limit_cplh :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_hdr[2]
+                   |-> 8'(fc_limit.cplh - tl_cons_hdr[2]) <= 8'd127)
+  else tb_fail("fc_limit.cplh grants more than 127 outstanding");
+
+  a_limit_pd :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_data[0]
+                   |-> 12'(fc_limit.pd - tl_cons_data[0]) <= 12'd2047)
+  else tb_fail("fc_limit.pd grants more than 2,047 outstanding");
+
+  a_limit_npd :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_data[1]
+                   |-> 12'(fc_limit.npd - tl_cons_data[1]) <= 12'd2047)
+  else tb_fail("fc_limit.npd grants more than 2,047 outstanding");
+
+  a_limit_cpld :
+  assert property (@(posedge clk) sva_on && fc_link_up && $past(fc_link_up) && fc_limit_valid && !tl_inf_data[2]
+                   |-> 12'(fc_limit.cpld - tl_cons_data[2]) <= 12'd2047)
+  else tb_fail("fc_limit.cpld grants more than 2,047 outstanding");
 
   // TL transmit: the TL model holds a beat under tx_wait
   a_tl_hold :
@@ -1488,6 +1674,7 @@ module hnt_dll_tb;
     rm.new_epoch();
     rm.rx_q.delete();
     started_new = 0;
+    replay_run = 0;
     update_reset();
     rxo_open = 0;
     pred_cur = null;
@@ -1497,6 +1684,7 @@ module hnt_dll_tb;
     mon_ack_seen = 0;
     ack_wait_q.delete();
     nak_wait_since = 0;
+    dup_wait_since = 0;
   endfunction
 
   task automatic reset_block(hnt_dll_cfg_t c, bit bring_up = 1);
@@ -1637,9 +1825,9 @@ module hnt_dll_tb;
     $display("SUMMARY replays seen %0d, partner replays %0d, partner duplicates %0d, Naks from the block %0d, DLLP cycles with eight %0d",
              rm.replays_seen, partner.replays, partner.duplicates, partner.naks_sent, pk_full_slots);
     $display("SUMMARY events seen %p expected %p, retrain requests %0d", rm.seen_err, rm.exp_err, retrain_count);
-    $display("SUMMARY worst receive latency %0d, worst Nak latency %0d of %0d, worst replay start %0d of %0d, worst required UpdateFC %0d of %0d",
+    $display("SUMMARY worst receive latency %0d, worst Nak latency %0d of %0d, worst replay start %0d of %0d, worst required UpdateFC %0d of %0d, worst Ack after a duplicate %0d of %0d",
              fig_rx_latency, fig_nak_worst, fig_nak_count, fig_rep_worst, fig_rep_count, fig_update_required,
-             update_required_count);
+             update_required_count, fig_dup_worst, fig_dup_count);
     foreach (link.faults[f]) $display("SUMMARY link: %s %0d", f, link.faults[f]);
     $display("SUMMARY %0d checks (minimum %0d), %0d model errors, %0d partner errors, %0d testbench errors",
              rm.checks, min_checks, rm.errors, partner.errors, tb_errors);

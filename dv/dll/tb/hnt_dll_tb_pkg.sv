@@ -260,9 +260,9 @@ package hnt_dll_tb_pkg;
       d.reserved_zero = (b1 == 8'h00) && (b2[7:4] == 4'h0);
     end else if (b0 == 8'h02) begin
       d.kind = KindFeature;
-    end else if (b0[7:6] != 2'b00 && b0[5:4] != 2'b11) begin
+    end else if (b0[7:6] != 2'b00 && b0[5:4] != 2'b11 && b0[3:0] == 4'h0) begin
+      // FC DLLPs of VC0 only; another VC or a nonzero bit 3 is another DLLP
       d.kind = (b0[7:6] == 2'b01) ? KindInit1 : (b0[7:6] == 2'b11) ? KindInit2 : KindUpdate;
-      d.reserved_zero = (b0[3:0] == 4'h0);
     end
     return d;
   endfunction
@@ -324,6 +324,7 @@ package hnt_dll_tb_pkg;
     logic [11:0] rx_next;
     bit          rx_nak_sched;
     bit          nak_new;  // the last decision scheduled a Nak
+    bit          dup_new;  // the last decision was a duplicate, an Ack is due at once
     int unsigned rx_open;  // a TLP start presented in DL_Up and its end not yet
     rx_expect    rx_cur[2];
     int unsigned lost_rx;
@@ -411,6 +412,7 @@ package hnt_dll_tb_pkg;
       e.accepted = 0;
       if (seq_dist(rx_next, w.seq) >= 1 && seq_dist(rx_next, w.seq) <= 2048) begin
         rx_dups++;
+        dup_new = 1;
         return 0;
       end
       if (!rx_nak_sched) begin
