@@ -30,6 +30,7 @@
   int unsigned probe_tx_open_bytes;
   int unsigned probe_tx_new;  // new TLPs started on the PHY this link
   longint      probe_tx_last_end;
+  logic [11:0] probe_tx_last_end_seq;
   probe_tlp_t  probe_new_q[$];  // new TLPs, completed
   probe_tlp_t  probe_replay_q[$];  // replayed TLP starts
   probe_dllp_t probe_dllp_tx_q[$];
@@ -67,6 +68,7 @@
     longint      base;
     int unsigned fc;
     bit          behind_tlp;
+    logic [11:0] behind_seq;  // the TLP whose end the count waits for
     int unsigned excused;  // cycles carrying an Ack or Nak
   } dl5_due_t;
   bit          dl5_on;
@@ -88,8 +90,9 @@
   // Naks due after bad TLPs, with the cycle they count from
   typedef struct {
     longint base;
-    bit     behind_tlp;  // a transmit TLP was in progress, base moves to its end
-    bit     replaceable;  // the missing TLP came since, an Ack may replace the Nak
+    bit          behind_tlp;  // a transmit TLP was in progress, base moves to its end
+    logic [11:0] behind_seq;
+    bit          replaceable;  // the missing TLP came since, an Ack may replace the Nak
   } probe_due_t;
   probe_due_t  probe_nak_due_q[$];
   int unsigned probe_nak_worst;
@@ -172,6 +175,7 @@
       if (phy_tx_eop[lane] && probe_tx_open) begin
         probe_tx_open = 0;
         probe_tx_last_end = cycle;
+        probe_tx_last_end_seq = probe_tx_open_seq;
         if (probe_tx_open_new) begin
           probe_new_q.push_back('{seq: probe_tx_open_seq, start: probe_tx_open_start, stop: cycle,
                                   bytes: probe_tx_open_bytes});
@@ -214,7 +218,9 @@
       end
     end
     probe_rx_end_q.push_back(entry);
-    if (entry.nak_wanted) probe_nak_due_q.push_back('{base: cycle, behind_tlp: probe_tx_open, replaceable: 0});
+    if (entry.nak_wanted)
+      probe_nak_due_q.push_back('{base: cycle, behind_tlp: probe_tx_open, behind_seq: probe_tx_open_seq,
+                                  replaceable: 0});
   endfunction
 
   function automatic void probe_phy_rx();
@@ -276,9 +282,10 @@
       probe_tl();
       dl5_cycle();
       foreach (probe_nak_due_q[k])
-        if (probe_nak_due_q[k].behind_tlp && !probe_tx_open) begin
+        if (probe_nak_due_q[k].behind_tlp && probe_tx_last_end == cycle &&
+            probe_tx_last_end_seq == probe_nak_due_q[k].behind_seq) begin
           probe_nak_due_q[k].behind_tlp = 0;
-          probe_nak_due_q[k].base = probe_tx_last_end;
+          probe_nak_due_q[k].base = cycle;
         end
       while (probe_ack_q.size() > 0 && probe_ack_q[0].when <= cycle) begin
         probe_dllp_t a;
@@ -849,13 +856,19 @@
     // A TLP in progress at the acknowledge, or starting up to two cycles
     // after it, and Acks and Naks due, are not counted.
     foreach (dl5_due_q[k]) begin
-      if (!dl5_due_q[k].behind_tlp && probe_tx_sop_now && cycle <= dl5_due_q[k].ack + 2) begin
-        if (probe_tx_open) dl5_due_q[k].behind_tlp = 1;
-        else dl5_due_q[k].base = cycle;
+      if (probe_tx_sop_now && cycle <= dl5_due_q[k].ack + 2) begin
+        if (probe_tx_open) begin
+          dl5_due_q[k].behind_tlp = 1;
+          dl5_due_q[k].behind_seq = probe_tx_open_seq;
+        end else begin
+          dl5_due_q[k].behind_tlp = 0;
+          dl5_due_q[k].base = cycle;
+        end
       end
-      if (dl5_due_q[k].behind_tlp && !probe_tx_open) begin
+      if (dl5_due_q[k].behind_tlp && probe_tx_last_end == cycle &&
+          probe_tx_last_end_seq == dl5_due_q[k].behind_seq) begin
         dl5_due_q[k].behind_tlp = 0;
-        dl5_due_q[k].base = probe_tx_last_end;
+        dl5_due_q[k].base = cycle;
       end
       if (!dl5_due_q[k].behind_tlp && probe_tx_acknak_now && cycle > dl5_due_q[k].base)
         dl5_due_q[k].excused++;
@@ -872,7 +885,8 @@
         data_left = (dl5_adv_data[t] - dl5_rcvd_data[t]) % 4096;
         if ((tl_alloc_init_hdr[t] != 0 && hdr_left == 0) ||
             (tl_alloc_init_data[t] != 0 && data_left < dl5_mps_credits)) begin
-          dl5_due_q.push_back('{ack: cycle, base: cycle, fc: t, behind_tlp: probe_tx_open, excused: 0});
+          dl5_due_q.push_back('{ack: cycle, base: cycle, fc: t, behind_tlp: probe_tx_open,
+                                behind_seq: probe_tx_open_seq, excused: 0});
           dl5_required++;
         end
         // the UpdateFC formed now is the last advertised for the next acknowledge
