@@ -4,7 +4,8 @@
 BUILD ?= build
 FORMAL_DIR := formal
 FORMAL_OUT := $(abspath $(BUILD))/formal
-FORMAL_PROOFS := hnt_tx_arb hnt_tx_arb_drr hnt_tx_arb_drr_progress hnt_tx_req hnt_append hnt_tag_table
+FORMAL_PROOFS := hnt_tx_arb hnt_tx_arb_drr hnt_tx_arb_drr_progress hnt_tx_req hnt_append hnt_tag_table \
+  hnt_dll_replay_acknak hnt_dll_tx_frame
 
 .PHONY: formal
 

@@ -1,0 +1,3 @@
+hnt_dll_pkg.sv
+hnt_dll_replay_acknak.sv
+hnt_dll_replay_acknak_fv.sv
