@@ -158,6 +158,38 @@ module hnt_dll_replay_acknak
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Slots one at a time
+  typedef struct packed {
+    hnt_dll_seq_t ackd;
+    logic         progress;
+    logic         nak;
+    logic         counted;
+    logic         error;
+  } in_order_t;
+
+  in_order_t in_order;
+
+  always_comb begin
+    in_order = '{ackd: ackd_q, default: 1'b0};
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (act_q[slot]) begin
+        if (SeqW'(seq_q[slot] - in_order.ackd) <= SeqW'(sent_seq_i - in_order.ackd)) begin
+          if (seq_q[slot] != in_order.ackd) begin
+            in_order.progress = 1'b1;
+            in_order.counted  = 1'b0;
+          end
+          in_order.ackd = seq_q[slot];
+          if (nak_q[slot]) begin
+            in_order.nak     = 1'b1;
+            in_order.counted = in_order.counted || seq_q[slot] != started_seq_i;
+          end
+        end else begin
+          in_order.error = 1'b1;
+        end
+      end
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || link_reset_i); window_under_half :
@@ -170,6 +202,11 @@ module hnt_dll_replay_acknak
   assert property (all_acked_o == (ackd_next == started_seq_i));
   progress_has_a_slot :
   assert property (progress_o == (advances != '0));
+  slots_in_order :
+  assert property ({ackd_next, progress_o, nak_o, nak_counted_o} ==
+                   {in_order.ackd, in_order.progress, in_order.nak, in_order.counted});
+  error_in_order :
+  assert property (rst_n |=> err_dl_protocol_o == $past(in_order.error));
 `endif
 
 endmodule
