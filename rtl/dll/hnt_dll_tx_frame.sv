@@ -384,6 +384,35 @@ module hnt_dll_tx_frame
   crc_slot_empty_lane1 :
   assert property (lane_valid_o[1] && lane_o[1].eop
                    |-> lane_o[1].data[lane_o[1].eop_dw*DllDwW+:DllDwW] == '0);
+
+  // START NUMBERS
+  logic         numbered_q;  // a start has left since the link reset
+  hnt_dll_seq_t last_seq_q;
+  hnt_dll_seq_t first_seq;  // due on the first start of the output beat
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      numbered_q <= 1'b0;
+      last_seq_q <= '0;
+    end else if (link_reset_i) begin
+      numbered_q <= 1'b0;
+      last_seq_q <= '0;
+    end else if (lane_valid_o[1] && lane_o[1].sop) begin
+      numbered_q <= 1'b1;
+      last_seq_q <= lane_o[1].seq;
+    end else if (lane_valid_o[0] && lane_o[0].sop) begin
+      numbered_q <= 1'b1;
+      last_seq_q <= lane_o[0].seq;
+    end
+  end
+
+  assign first_seq = numbered_q ? last_seq_q + 1'b1 : '0;
+
+  start_numbered :
+  assert property (lane_valid_o[0] && lane_o[0].sop |-> lane_o[0].seq == first_seq);
+  start_numbered_lane1 :
+  assert property (lane_valid_o[1] && lane_o[1].sop
+                   |-> lane_o[1].seq == (lane_o[0].sop ? lane_o[0].seq + 1'b1 : first_seq));
 `endif
 
 endmodule
