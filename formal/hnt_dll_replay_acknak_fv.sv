@@ -2,7 +2,8 @@
 module hnt_dll_replay_acknak_fv
   import hnt_dll_pkg::*;
 #(
-    parameter int unsigned Step = DllDllpSlots  // slot whose lemma is proved, or the outputs
+    parameter int unsigned Step = DllDllpSlots,  // slot whose lemma is proved, or the outputs
+    parameter bit Lemmas = 1'b1  // lower slot lemmas assumed
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -203,7 +204,7 @@ module hnt_dll_replay_acknak_fv
   for (genvar slot = 0; slot < Slots; slot++) begin : g_lemma
     always_comb begin
       if (settled_q) begin
-        if (slot < Step) begin
+        if (slot < Step && Lemmas) begin
           assume (lemma[slot]);
         end else if (slot == Step) begin
           slot_lemma : assert (lemma[slot]);
