@@ -5,6 +5,8 @@ We prove with SymbiYosys what simulation reaches least easily: ordering and
 credit use in the transmit arbiter, a bound on how long the class arbiter
 can pass over a candidate, the producer contract of the transmit request unit,
 nothing lost or duplicated in the append writer, and exclusive tag ownership.
+In Huntite-DLL we prove the order in which Ack and Nak slots apply and the
+transmit framer's lanes and sequence numbers (see `Data link layer`_).
 The proof techniques follow the reference documents, Formal Verification for
 PCIe 1.1 and 2.0 RTL designs, sections "TL: verification strategies" to
 "Staged verification".
@@ -809,3 +811,257 @@ Gaps
   completion space are not proved.
 * The producer contract of the completer and message units is checked in
   simulation only.
+
+Data link layer
+---------------
+
+Two units of Huntite-DLL have proofs: the Ack and Nak slot logic of the
+replay unit (``hnt_dll_replay_acknak``) and the transmit framer
+(``hnt_dll_tx_frame``). Both are read from ``rtl/dll`` with ``hnt_dll_pkg``
+at their full sizes, and both harnesses hold reset in the first cycle. The
+rules come from the DLL interface specification, sections "Ack and Nak" and
+"Sequence numbers and tx_wait".
+
+Ack and Nak slots
+~~~~~~~~~~~~~~~~~
+
+``hnt_dll_replay_acknak_fv`` compares the unit with a reference that takes
+the eight slots of a cycle one at a time, slot 0 first. An Ack or Nak slot in
+DL_Active is valid when its number is ACKD_SEQ or that of a TLP sent whole and
+not yet acknowledged, as the slots before it left them, and it then becomes
+ACKD_SEQ. A valid slot that moves ACKD_SEQ is progress and clears the replay
+count, and a valid Nak that leaves a started TLP unacknowledged sets it. Any
+other Ack or Nak is a Data Link Protocol Error. The reference registers the
+slots for one cycle as the unit does, so its outputs line up with the unit's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Requirement
+   * - ``ackd_seq_equal``
+     - ACKD_SEQ equals the reference's own register, which is 4,095 after
+       reset and after every link reset.
+   * - ``progress_equal``
+     - Some slot of the cycle acknowledged at least one TLP.
+   * - ``nak_equal``, ``nak_pending_equal``
+     - A valid Nak was applied, and a Nak of any number is in the state
+       stage.
+   * - ``nak_counted_equal``
+     - A replaying Nak is left after the last progress of the cycle, so
+       REPLAY_NUM counts once.
+   * - ``all_acked_equal``
+     - No started TLP is left unacknowledged after the cycle's slots.
+   * - ``error_equal``
+     - The Data Link Protocol Error pulse, one cycle after the state stage.
+
+Environment. Every slot field, ``dl_active_i`` and ``link_reset_i`` are free
+in every cycle. The newest whole TLP (``sent_seq_i``) is free with fewer than
+2,048 TLPs unacknowledged, and the newest started TLP is that one or the one
+after it, because at most one TLP is open on the port. The replay unit keeps
+the first bound under 512 with its ring.
+
+Sizes. The unit has no width parameter, so the proof is at 12-bit sequence
+numbers and eight slots.
+
+Proof. A k-induction of the outputs alone had not closed after 10 minutes
+with bitwuzla or yices, and abc pdr timed out on every output, so each slot
+has a lemma of its own. The lemma of slot ``n`` states that the reference's
+validity, progress and running ACKD_SEQ after slot ``n`` equal the unit's
+``valid`` and ``advances`` flags and the number of its last valid slot up to
+``n``. It also states that this number lies in the window at or beyond every
+in-window slot up to ``n``, that progress so far means ACKD_SEQ moved, and
+that the replay counts agree. Task ``slotN`` proves the lemma of slot ``N``
+with the lemmas of the lower slots assumed, and task ``prove`` proves the
+outputs with all eight assumed. No lemma assumes itself or a higher slot, so
+together the tasks prove the outputs for every reachable state.
+
+The reference takes the slots from the unit's ACKD_SEQ, not from its own
+register. ``ackd_seq_equal`` holds the two equal in every cycle, so the
+reference still runs from 4,095 on its own. Every task is a k-induction at
+depth 2, and the cover task reaches ``progress_then_error``,
+``nak_cleared_by_ack``, ``nak_counted_late`` (a Nak in slot 7 behind at least
+three other slots) and ``window_wrapped`` at step 2.
+
+Transmit framer
+~~~~~~~~~~~~~~~
+
+``hnt_dll_tx_frame_fv`` follows one data bit from the TL port to the lane
+output. A beat number (the count of beats taken in DL_Up since the link
+reset, 0 to 30) and a DW position (0 to 15) are given in the first cycle and
+held. Bit 0 of every DW is free data and the other 31 bits are tied to zero
+(the ``Bit`` parameter selects another bit). The framer reads data only for
+the length and credits of a start, which no property checks. When the watched
+beat is taken, the harness records the bit and the lane's framing together
+with the lane's index in the stream that the specification calls for: every
+lane of a TLP taken in DL_Up gives one lane, and a TLP that ends at DW 7 gets
+one more for its LCRC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Requirement
+   * - ``watched_bit``
+     - The lane at the recorded index carries the recorded bit in the same
+       DW, for a DW inside the TLP.
+   * - ``watched_framing``
+     - That lane has the expected ``sop`` and ``eop``, and ``eop_dw`` one
+       past the TL's last DW.
+   * - ``no_extra_lane``
+     - No more lanes leave than were taken in.
+   * - ``held_within_buffer``
+     - At most 10 lanes are taken and not yet out (the 8-entry FIFO and the
+       output register).
+   * - ``lane_progress``
+     - A lane inside a TLP leaves in the cycle after ``lane_stop_i`` is low.
+       A start leaves then too when ``start_ok_i``, DL_Active and the
+       2,048 window allow it and ACKD_SEQ held still for a cycle.
+   * - ``sequence_in_order``
+     - The first start after a link reset carries 0, and every later start
+       one more than the start before it, modulo 4,096, lane 0 before lane 1.
+   * - ``next_seq_kept``
+     - NEXT_TRANSMIT_SEQ in the unit is one past the last start on the
+       output. This strengthens the induction of the sequence task.
+
+The watched beat and DW are free, so the lane properties hold for every beat
+and DW within the depth. A lost, doubled or reordered lane moves the index
+of every later lane, and some choice of the watch then sees a wrong bit or
+wrong framing. A lane kept back forever fails ``lane_progress``.
+
+Environment. The TL follows its port rules, taken as assumptions:
+
+* a beat held by ``tx_wait`` is presented again unchanged until a link reset;
+* a start is only at DW 0 of a lane outside a TLP, and a lane 1 start only
+  when lane 0 ends a TLP or is empty;
+* an end only inside a TLP, and a start beat that also ends the TLP holds at
+  least 3 DWs;
+* after a link reset the TL starts again with a start beat.
+
+``tx_valid_i`` is otherwise free, so idle beats may fall inside a TLP, which
+the specification forbids and which only widens the proof. The link state
+follows the control unit's encoding and order (DL_Inactive with
+``link_reset_i``, DL_Feature or FC_INIT1, FC_INIT2 with ``dl_up_i``,
+DL_Active with ``dl_active_i``, and back to DL_Inactive from any of them).
+ACKD_SEQ is 4,095 in the cycle after a link reset and otherwise moves forward,
+never past the newest start. ``start_ok_i`` and ``lane_stop_i`` are free.
+
+Sizes. The FIFO has the design's 8 entries, and sequence numbers are 12 bits.
+
+Proof. Task ``bmc`` checks every property to depth 14, which holds traffic, a
+link reset and a TLP after the link comes up again (cover
+``watched_after_reset`` at step 13). Task ``seq`` proves
+``sequence_in_order`` and ``next_seq_kept`` by k-induction at depth 3 with the
+lane checks left out (``LanesOn`` 0), so the step from 4,095 to 0 is covered
+too. The cover task also reaches ``lane1_start_out`` and ``crc_lane_out`` at
+step 7 and ``watched_out`` at step 8.
+
+DLL results
+~~~~~~~~~~~
+
+Depths count solver steps, one per clock cycle, with reset in step 0. The
+results are those of the two ``.sby`` files at commit ``52849cb``, run one
+after the other with the command of ``make formal`` but three jobs instead of
+four, on a machine whose load stood near 40. Times are wall time, with the
+processor time in parentheses. sby reports processor time for a whole file
+only, so a row for several tasks gives the file's total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Task
+     - Engine
+     - Result
+     - Time (s)
+   * - ``hnt_dll_replay_acknak``
+     - ``slot0`` to ``slot7`` (slot lemmas)
+     - smtbmc bitwuzla, k-induction
+     - Proved, induction at depth 2
+     - 152 for the file's ten tasks (183)
+   * - ``hnt_dll_replay_acknak``
+     - ``prove`` (outputs)
+     - smtbmc bitwuzla, k-induction
+     - Proved, induction at depth 2
+     - (in the row above)
+   * - ``hnt_dll_tx_frame``
+     - ``bmc`` (lanes and start numbers)
+     - smtbmc bitwuzla, BMC
+     - Passes to depth 14
+     - 98
+   * - ``hnt_dll_tx_frame``
+     - ``seq`` (start numbers)
+     - smtbmc bitwuzla, k-induction
+     - Proved, induction at depth 3
+     - 5, and 99 for the file's three tasks (104)
+
+The longest Ack and Nak task, ``slot7``, took 49 s of wall time (47 s of
+processor time) when run alone at a load near 30.
+
+Planted faults. Each fault was applied to a copy of the unit outside the
+repository, and the copy was run through the same harness and tasks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Result
+   * - ``hnt_dll_replay_acknak``: a slot is checked against every earlier
+       in-window slot except the one just before it (loop bound ``slot - 1``)
+     - Tasks ``slot1`` to ``slot7`` fail their lemma in the induction and end
+       UNKNOWN, which fails the target. ``prove`` and ``cover`` pass, since
+       they assume the lemmas. With the lemmas not assumed (``-G
+       Lemmas=0``) a BMC of the outputs fails ``nak_equal`` and
+       ``nak_counted_equal`` at step 2.
+   * - ``hnt_dll_tx_frame``: lane 1 of the output reads the same FIFO entry
+       as lane 0
+     - ``bmc`` fails ``watched_framing`` at step 6.
+   * - ``hnt_dll_tx_frame``: a second start in one beat gets the number of
+       the first
+     - ``seq`` fails ``sequence_in_order`` and ``next_seq_kept`` in the
+       induction (UNKNOWN), and ``bmc`` fails both at step 6.
+
+DLL simulation
+~~~~~~~~~~~~~~
+
+The same requirements run as concurrent SVA in the units' own assertion
+sections, except the lane tracking:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Simulation check
+   * - Slots applied in order, error pulse
+     - ``slots_in_order`` and ``error_in_order`` in
+       ``hnt_dll_replay_acknak``, against a slot-by-slot function of the
+       state stage (simulation only)
+   * - Start numbers
+     - ``start_numbered`` and ``start_numbered_lane1`` in
+       ``hnt_dll_tx_frame``
+   * - No lane lost, doubled or reordered
+     - No assertion in the unit. The ``hnt_dll_tx_frame`` testbench compares
+       every lane with its expected queue, and ``fifo_no_overflow`` and
+       ``fifo_pointers`` check the FIFO counts.
+
+The 20 unit tests of ``hnt_dll_replay`` and the 4 of ``hnt_dll_tx_frame``
+pass with these assertions. On the planted copies above they fire. For the
+slot fault, ``slots_in_order`` and ``error_in_order`` fire in
+``replay_random_3`` and ``replay_recovery_random``, and ``error_in_order``
+alone in ``replay_skip_1`` and ``replay_skip_2``. The other 16 replay tests
+pass on that copy. For the start number fault, both start number assertions
+fire in ``tx_frame_random_2``, the one test run on that copy.
+
+DLL gaps
+~~~~~~~~
+
+* The framer's lane properties are bounded at depth 14. Only the start
+  numbers are proved for every depth.
+* The Ack and Nak proof assumes that the newest started TLP is the newest
+  whole one or the one after it, and that fewer than 2,048 TLPs are
+  unacknowledged. Neither is proved on ``hnt_dll_replay``.
+* The rest of the replay unit (ring, records, replay order, REPLAY_TIMER and
+  REPLAY_NUM) has no proof, nor have the receive units, the transmit mux and
+  the flow control unit.
+* ``lane_progress`` excuses a start for one cycle after ACKD_SEQ moves,
+  because the framer's window flags are one cycle old.
