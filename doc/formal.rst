@@ -1065,3 +1065,6 @@ DLL gaps
   the flow control unit.
 * ``lane_progress`` excuses a start for one cycle after ACKD_SEQ moves,
   because the framer's window flags are one cycle old.
+* The framer harness asserts ``rst_n`` in the first cycle only, so a core
+  reset in mid-traffic is left to simulation. Link resets fall anywhere. The
+  Ack and Nak harness lets ``rst_n`` fall in any cycle.
