@@ -888,8 +888,8 @@ Transmit framer
 
 ``hnt_dll_tx_frame_fv`` follows one data bit from the TL port to the lane
 output. A beat number (the count of beats taken in DL_Up since the link
-reset, 0 to 30) and a DW position (0 to 15) are given in the first cycle and
-held. Bit 0 of every DW is free data and the other 31 bits are tied to zero
+reset, saturating at 31) and a DW position (0 to 15) are given in the first
+cycle and held. Bit 0 of every DW is free data and the other 31 bits are tied to zero
 (the ``Bit`` parameter selects another bit). The framer reads data only for
 the length and credits of a start, which no property checks. When the watched
 beat is taken, the harness records the bit and the lane's framing together
