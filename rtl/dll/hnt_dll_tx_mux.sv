@@ -42,6 +42,13 @@ module hnt_dll_tx_mux
   // same update behind it.
   localparam int unsigned FcAgeLimit = 32;
   localparam int unsigned FcAgeW = $clog2(FcAgeLimit + 1);
+  // Beats a TLP start may still take ahead of a waiting UpdateFC. A TLP of
+  // MPS 4096 takes 65 beats, more than the whole bound, so a start that
+  // would end past it lets the UpdateFC go first whatever its age. The value
+  // keeps room in the 64 cycles for lane alignment, an Ack or Nak, and the
+  // other types of the same update.
+  localparam int unsigned FcStartRoom = 54;
+  localparam int unsigned FcRoomW = $clog2(FcStartRoom + 1);
 
   typedef enum logic [2:0] {
     PickNone,
@@ -78,6 +85,7 @@ module hnt_dll_tx_mux
   logic                                      in_tlp_q;  // a TLP is open on the port
   logic                                      open_replay_q;
   logic          [  FcAgeW-1:0]              fc_age_q;
+  logic          [ FcRoomW-1:0]              fc_room_q;
   logic                                      load;
 
   assign load = !link_reset_i && (!out_valid_q || phy_tx_ready_i);
@@ -93,7 +101,19 @@ module hnt_dll_tx_mux
   logic fc_used;
   logic feat_used;
 
-  assign fc_high = fc_valid_i && (fc_urgent_i || fc_age_q >= FcAgeW'(FcAgeLimit));
+  // A start's length in beats is taken as len_dw / 16, and the room holds
+  // the two beats that estimate may miss.
+  logic [DllLanes-1:0] fc_long_start;
+
+  always_comb begin
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      fc_long_start[slot] = tlp_valid_i[slot] && tlp_lane_i[slot].sop &&
+          {1'b0, tlp_lane_i[slot].len_dw[TlpLenW-1:4]} >= (TlpLenW - 3)'(fc_room_q);
+    end
+  end
+
+  assign fc_high = fc_valid_i &&
+      (fc_urgent_i || fc_age_q >= FcAgeW'(FcAgeLimit) || fc_long_start != '0);
 
   always_comb begin
     logic open;
@@ -218,10 +238,12 @@ module hnt_dll_tx_mux
       out_valid_q <= 1'b0;
       in_tlp_q    <= 1'b0;
       fc_age_q    <= '0;
+      fc_room_q   <= FcRoomW'(FcStartRoom);
     end else if (link_reset_i) begin
       out_valid_q <= 1'b0;
       in_tlp_q    <= 1'b0;
       fc_age_q    <= '0;
+      fc_room_q   <= FcRoomW'(FcStartRoom);
     end else begin
       if (load) begin
         out_valid_q <= (pick[0] != PickNone);
@@ -230,9 +252,15 @@ module hnt_dll_tx_mux
       // The age carries over to an UpdateFC that follows the one taken
       // with no idle cycle, because both answer the same update request.
       if (!fc_valid_i) begin
-        fc_age_q <= '0;
-      end else if (phy_tx_ready_i && fc_age_q < FcAgeW'(FcAgeLimit)) begin
-        fc_age_q <= fc_age_q + 1'b1;
+        fc_age_q  <= '0;
+        fc_room_q <= FcRoomW'(FcStartRoom);
+      end else if (phy_tx_ready_i) begin
+        if (fc_age_q < FcAgeW'(FcAgeLimit)) begin
+          fc_age_q <= fc_age_q + 1'b1;
+        end
+        if (fc_room_q != '0) begin
+          fc_room_q <= fc_room_q - 1'b1;
+        end
       end
     end
   end

@@ -79,6 +79,7 @@ module tb_hnt_dll_tx_mux;
   int     urgent_pct;
   int     feat_pct;
   int     cycles;
+  int     max_len_dw;
 
   task automatic fail(string msg);
     errors++;
@@ -139,7 +140,7 @@ module tb_hnt_dll_tx_mux;
     if (src_queue.size() > 12 || $urandom_range(99) >= tlp_pct) begin
       return;
     end
-    len_dw = $urandom_range(4, 48);
+    len_dw = $urandom_range(4, max_len_dw);
     count  = (len_dw + 7) / 8;
     replay = (src_replay.size() > 0) ? src_replay[$] : 1'b0;
     if ($urandom_range(9) == 0) begin
@@ -251,6 +252,15 @@ module tb_hnt_dll_tx_mux;
       end
     end
     return choice;
+  endfunction
+
+  function automatic bit long_start_offered();
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      if (tlp_valid[slot] && tlp_lane[slot].sop && int'(tlp_lane[slot].len_dw) / 16 + fc_age >= 40) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // CHECKED BEAT
@@ -402,7 +412,8 @@ module tb_hnt_dll_tx_mux;
     load = !phy_tx_valid || phy_tx_ready;
     choice = reference(open, 1'b0);
     early = reference(open, 1'b1);
-    other_ok = fc_valid && !fc_urgent && fc_age >= FcAgeMin;
+    // An UpdateFC may also go ahead of a start that would end past its bound
+    other_ok = fc_valid && !fc_urgent && (fc_age >= FcAgeMin || long_start_offered());
     expect_valid = load;
     held = !load;
     held_data = phy_tx_data;
@@ -418,7 +429,19 @@ module tb_hnt_dll_tx_mux;
         fc_early_count++;
       end
       if (tlp_take !== (used.taken == 0 ? 2'b00 : used.taken == 1 ? 2'b01 : 2'b11)) begin
-        fail($sformatf("tlp_take %b, expected %0d slots", tlp_take, used.taken));
+        fail($sformatf(
+             "tlp_take %b, expected %0d slots (fc_age %0d, room %0d, sop %b len %0d %0d, open %0d)",
+             tlp_take,
+             used.taken,
+             fc_age,
+             dut.fc_room_q,
+             {
+               tlp_lane[1].sop, tlp_lane[0].sop
+             },
+             tlp_lane[0].len_dw,
+             tlp_lane[1].len_dw,
+             open
+             ));
       end
       acknak_pulse = used.kind[0] == KindAckNak || used.kind[1] == KindAckNak;
       nak_win = nak_due;
@@ -450,8 +473,11 @@ module tb_hnt_dll_tx_mux;
     if (!open) begin
       fc_blocked = 1'b0;
     end
-    if (fc_valid && !fc_urgent && !fc_taken && phy_tx_ready) begin
+    // the age runs while any UpdateFC is offered, as one update request
+    if (fc_valid && phy_tx_ready) begin
       fc_age++;
+    end
+    if (fc_valid && !fc_urgent && !fc_taken && phy_tx_ready) begin
       if (!fc_blocked) begin
         fc_wait++;
       end
@@ -544,6 +570,7 @@ module tb_hnt_dll_tx_mux;
     if (!$value$plusargs("urgent_pct=%d", urgent_pct)) urgent_pct = 30;
     if (!$value$plusargs("feat_pct=%d", feat_pct)) feat_pct = 3;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("max_len_dw=%d", max_len_dw)) max_len_dw = 48;
     quiet();
     link_reset = 1'b0;
     rst_n = 1'b0;
