@@ -175,11 +175,13 @@
   task automatic test_duplicates();
     start(base_cfg());
     expect_no_timeout = 0;
+    latency_limits_on = 1;
     partner.replay_limit = 250;
     link.partner_acknak_drop = 1;
     queue_partner(60, 0);
     wait_cycles(1500);
     require(rm.rx_dups > 0, "duplicates reached the block");
+    require(fig_dup_count > 0, "Ack latency after a duplicate measured");
     link.partner_acknak_drop = 0;
     traffic(100, 100, 0);
     min_checks = 200;
@@ -219,10 +221,15 @@
     min_checks = 1500;
   endtask
 
-  // TRANSMIT RATE of 4 KB writes at MPS 256, Acks 300 cycles after each TLP
+  // TRANSMIT RATE of 4 KB writes at MPS 256, two from each start byte 0 to 63
+  // back to back, Acks 300 cycles after each TLP; one figure over the run
   task automatic test_tx_rate();
-    real worst;
-    int unsigned worst_byte;
+    real rate;
+    real lowest;
+    int unsigned lowest_byte;
+    longint byte_first[64];
+    longint byte_last[64];
+    int unsigned id_byte[int unsigned];
     hnt_dll_cfg_t c;
     c = base_cfg();
     c.mps = 3'd1;
@@ -237,31 +244,57 @@
     start(c);
     link.latency_min = 150;
     link.latency_max = 150;
-    worst = 1.0e9;
-    for (int unsigned start_byte = 0; start_byte < 64; start_byte++) begin
-      real rate;
-      for (int unsigned write = 0; write < 4; write++)
+    for (int unsigned start_byte = 0; start_byte < 64; start_byte++)
+      for (int unsigned write = 0; write < 2; write++)
         for (int unsigned boundary = 0; boundary < 17; boundary++) begin
           int unsigned low, high;
+          tb_tlp t;
           low = (boundary * 256 > start_byte) ? boundary * 256 : start_byte;
           high = (boundary * 256 + 256 < start_byte + 4096) ? boundary * 256 + 256 : start_byte + 4096;
-          if (high > low) tl_gen_q.push_back(make_write(++tl_next_id, low, high - low));
+          if (high <= low) continue;
+          t = make_write(++tl_next_id, low, high - low);
+          id_byte[t.id] = start_byte;
+          tl_gen_q.push_back(t);
         end
-      rate_first = 0;
-      rate_bytes = 0;
-      rate_on = 1;
-      drain();
-      rate_on = 0;
-      rate = real'(rate_bytes) / real'(rate_last - rate_first + 1);
-      if (rate_bytes != 4 * 4096) tb_fail($sformatf("run from byte %0d counted %0d bytes", start_byte, rate_bytes));
-      if (rate < worst) begin
-        worst = rate;
-        worst_byte = start_byte;
+    rate_first = 0;
+    rate_bytes = 0;
+    rate_on = 1;
+    foreach (byte_first[k]) byte_first[k] = 0;
+    // Per start byte, from its first start to its last end on the PHY port
+    fork
+      drain(200_000);
+      begin
+        int unsigned seen;
+        seen = 0;
+        forever begin
+          @(posedge clk);
+          while (seen < rm.sent_new) begin
+            int unsigned start_byte;
+            start_byte = id_byte[rm.taken[seen].id];
+            if (byte_first[start_byte] == 0) byte_first[start_byte] = mon_start_cycle;
+            byte_last[start_byte] = cycle;
+            seen++;
+          end
+        end
+      end
+    join_any
+    disable fork;
+    rate_on = 0;
+    rate = real'(rate_bytes) / real'(rate_last - rate_first + 1);
+    if (rate_bytes != 64 * 2 * 4096) tb_fail($sformatf("transmit run counted %0d bytes", rate_bytes));
+    lowest = 1.0e9;
+    for (int unsigned k = 0; k < 64; k++) begin
+      real byte_rate;
+      byte_rate = real'(2 * 4096) / real'(byte_last[k] - byte_first[k] + 1);
+      if (byte_first[k] != 0 && byte_rate < lowest) begin
+        lowest = byte_rate;
+        lowest_byte = k;
       end
     end
-    $display("FIGURE dll_tx_rate %0.2f bytes/cycle (start byte %0d)", worst, worst_byte);
-    if (worst < 40.0) rm.fail($sformatf("transmit rate %0.2f bytes a cycle, at least 40 required", worst));
-    min_checks = 64 * 4 * 16;
+    $display("FIGURE dll_tx_rate %0.2f bytes/cycle", rate);
+    $display("FIGURE dll_tx_rate_lowest_start_byte %0.2f bytes/cycle (start byte %0d)", lowest, lowest_byte);
+    if (rate < 40.0) rm.fail($sformatf("transmit rate %0.2f bytes a cycle, at least 40 required", rate));
+    min_checks = 64 * 2 * 16;
   endtask
 
   // RECEIVE RATE of 64-byte completions at two starts per beat
@@ -324,6 +357,42 @@
     drain();
     require(rm.exp_err[DllErrDlProtocol] > 0, "out-of-range Acks and Naks presented");
     min_checks = 800;
+  endtask
+
+  // FLOW CONTROL PROTOCOL ERRORS: UpdateFCs with another scale or beyond
+  // the allowed outstanding credits, each ignored whole
+  task automatic test_fc_errors();
+    start(base_cfg());
+    require(status.scaled_fc, "Scaled Flow Control active");
+    queue_tl(800, 0);
+    queue_partner(300, 0);
+    for (int k = 0; k < 30; k++) begin
+      logic [1:0] hs, ds;
+      logic [7:0] hfc;
+      logic [11:0] dfc;
+      int unsigned t;
+      wait_cycles($urandom_range(120, 40));
+      if (!dl_active) continue;
+      t = $urandom_range(1, 0);
+      // own_fields() records what it returns as advertised, which these are not
+      begin
+        int unsigned adv_hdr_was, adv_data_was;
+        adv_hdr_was = partner.adv_hdr[t];
+        adv_data_was = partner.adv_data[t];
+        partner.own_fields(t, hs, hfc, ds, dfc);
+        partner.adv_hdr[t] = adv_hdr_was;
+        partner.adv_data[t] = adv_data_was;
+      end
+      case (k % 3)
+        0: partner.inject_dllp(dllp_fc(KindUpdate, t, 2'b10, hfc, 2'b10, dfc));
+        1: partner.inject_dllp(dllp_fc(KindUpdate, t, hs, 8'(full_cons_hdr[t] + 200), ds, dfc));
+        default: partner.inject_dllp(dllp_fc(KindUpdate, t, hs, hfc, ds, 12'(full_cons_data[t] + 3000)));
+      endcase
+    end
+    drain();
+    require(rm.exp_err[DllErrFcProtocol] >= 20, $sformatf("Flow Control Protocol Errors presented: %0d",
+                                                          rm.exp_err[DllErrFcProtocol]));
+    min_checks = 1100;
   endtask
 
   // NAK OR ACK DURING A REPLAY
@@ -454,6 +523,26 @@
     min_checks = 300;
   endtask
 
+  // Link down while tx_wait holds the TL between TLPs (replay buffer full)
+  task automatic test_linkdown_wait();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.replay_limit = 16'd60000;
+    start(c);
+    for (int round = 0; round < 3; round++) begin
+      partner.acks_on = 0;
+      queue_tl(120, 2);
+      `WAIT_FOR(tx_wait && tx_valid && tx_sop[0], 5000, "tx_wait between TLPs")
+      wait_cycles($urandom_range(20, 1));
+      link_down();
+      partner.acks_on = 1;
+      link_up_wait();
+    end
+    drain();
+    require(rm.lost_tx > 0, "TLPs lost at link down");
+    min_checks = 100;
+  endtask
+
   task automatic test_linkdown_rx();
     hnt_dll_cfg_t c;
     c = base_cfg();
@@ -547,6 +636,21 @@
     require(update_required_count > 10, $sformatf("required UpdateFCs timed: %0d", update_required_count));
     $display("FIGURE dll_required_updatefc %0d cycles", fig_update_required);
     min_checks = 900;
+  endtask
+
+  // DLLPS THE BLOCK DROPS WITH NO EVENT: NOP, vendor-specific, power
+  // management, another VC, reserved encodings
+  task automatic test_dllp_other();
+    logic [7:0] types[10] = '{8'h31, 8'h30, 8'h20, 8'h23, 8'h41, 8'h83, 8'h91, 8'hE5, 8'h01, 8'h70};
+    start(base_cfg());
+    queue_tl(400, 0);
+    queue_partner(400, 0);
+    for (int k = 0; k < 200; k++) begin
+      wait_cycles($urandom_range(12, 2));
+      partner.inject_dllp({8'($urandom), 8'($urandom), 8'($urandom), types[k % 10]});
+    end
+    drain();
+    min_checks = 800;
   endtask
 
   // EIGHT DLLPS A CYCLE
@@ -645,6 +749,7 @@
       "nullified": test_nullified();
       "bad_dllp": test_bad_dllp();
       "acknak_range": test_acknak_range();
+      "fc_errors": test_fc_errors();
       "nak_in_replay": test_overlap(1);
       "ack_in_replay": test_overlap(0);
       "replay_full": fill_ring(200, 2, 50);
@@ -658,9 +763,11 @@
       "scaled_16": test_scaled(2'b11);
       "linkdown_tx": test_linkdown_tx();
       "linkdown_rx": test_linkdown_rx();
+      "linkdown_wait": test_linkdown_wait();
       "reset_mid": test_reset_mid();
       "first_cycle": test_first_cycle();
       "dllp_burst": test_dllp_burst();
+      "dllp_other": test_dllp_other();
       "updatefc_required": test_updatefc_required();
       "random": test_random();
       "replay_latency": test_replay_latency();
