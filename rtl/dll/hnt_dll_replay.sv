@@ -385,9 +385,12 @@ module hnt_dll_replay
     end
   end
 
-  // The start waits for the ring tail of the current ACKD_SEQ and for the
-  // last new lane to be written, which frees the bank ports for reading.
-  assign replay_start = state_q == RpWait && !open_q && !wr_busy && !lookup_q && !read_q;
+  // The start waits for the last new lane to be written, which frees the
+  // bank ports for reading. It need not wait for the tail of the newest
+  // ACKD_SEQ: it starts from the last tail looked up, and the TLPs acknowledged
+  // since are dropped as they return. The ring keeps their lanes, because
+  // new lanes are only given room behind tail_q.
+  assign replay_start = state_q == RpWait && !open_q && !wr_busy;
   assign replay_done = state_q == RpRun && rd_left == '0 && ring_rd_valid == '0 &&
       queue_count == '0;
 
