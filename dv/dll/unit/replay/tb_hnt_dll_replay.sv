@@ -67,6 +67,7 @@ module tb_hnt_dll_replay;
   int    bad_pct;  // share of out-of-range numbers
   int    max_len;  // longest TLP in DWs with its LCRC
   int    fixed_len;  // every TLP this long, when set
+  int    mps_code;
   int    recovery_pct;
   bit    acks_on;
   bit    check_rollover;  // only timeouts trigger replays
@@ -887,6 +888,7 @@ module tb_hnt_dll_replay;
 
     cfg = '0;
     cfg.mps = 3'd1;
+    if ($value$plusargs("mps=%d", mps_code)) cfg.mps = 3'(mps_code);
     cfg.replay_limit = 16'd400;
     if ($test$plusargs("short_timer")) cfg.replay_limit = 16'd120;
     dl_active = 1'b1;
