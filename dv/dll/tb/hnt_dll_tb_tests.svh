@@ -89,6 +89,21 @@
     min_checks = 2400;
   endtask
 
+  // MPS 4096: TLPs of up to 1,024 DWs both ways, with LCRC faults
+  task automatic test_mps_4096();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.mps = 3'd5;
+    partner.init_data = '{2047, 512, 0};
+    tl_alloc_init_data = '{1024, 64, 0};
+    start(c);
+    expect_no_timeout = 0;
+    link.dut_tlp_corrupt_pct = 3;
+    link.partner_tlp_corrupt_pct = 3;
+    traffic(200, 200, 0);
+    min_checks = 400;
+  endtask
+
   // NAK AND REPLAY
   task automatic test_nak_replay();
     start(base_cfg());
@@ -740,6 +755,7 @@
       "short_pack": test_short_pack();
       "throttle": test_throttle();
       "cfg_change": test_cfg_change();
+      "mps_4096": test_mps_4096();
       "nak_replay": test_nak_replay();
       "replay_timeout": test_replay_timeout();
       "replay_rollover": test_replay_rollover();
