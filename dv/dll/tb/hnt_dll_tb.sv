@@ -1416,7 +1416,8 @@ module hnt_dll_tb;
       phy_dllp_valid <= '0;
       pk_cur = null;
     end
-    phy_tx_ready <= chance(phy_ready_pct);
+    // The PHY takes no beat while in Recovery
+    phy_tx_ready <= (recovery_left == 0) && chance(phy_ready_pct);
     if (recovery_left > 0) begin
       recovery_left--;
       phy_recovery <= (recovery_left > 0);
