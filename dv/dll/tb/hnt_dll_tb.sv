@@ -517,6 +517,8 @@ module hnt_dll_tb;
   longint      replay_prev_cycle;  // start of the last replayed TLP
   bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
   bit          beat_tlp;  // and TLP lanes
+  bit          beat_held;  // the beat on the port was not taken in the last cycle
+  longint      beat_offered;  // cycle the beat on the port was first offered
   bit          beat_new;  // of a new TLP
   bit          beat_replay;  // of a replayed TLP
   logic [11:0] mon_last_ack;
@@ -680,8 +682,9 @@ module hnt_dll_tb;
   // Replays go oldest first and in order. A TLP may be left out only if it is
   // acknowledged, and a replay may go back only after a new Nak or timeout.
   // ACKD_SEQ at the port runs ahead of the block's, which only eases this. A
-  // trigger up to 8 cycles before the previous start counts, because that
-  // start may already have been on its way when the Nak arrived.
+  // trigger up to 8 cycles before the previous start was first offered
+  // counts, because that start may already have been on its way when the Nak
+  // arrived, and a beat held under phy_tx_ready low may not change.
   function automatic void replay_order_check(logic [11:0] seq);
     bit acked_before;  // every TLP before seq is acknowledged
     if (trace)
@@ -703,10 +706,13 @@ module hnt_dll_tb;
     end
     replay_run = 1;
     replay_prev = seq;
-    replay_prev_cycle = cycle;
+    replay_prev_cycle = beat_offered;
   endfunction
 
   function automatic void phy_tx_cycle();
+    // A beat held under phy_tx_ready low keeps the cycle it was first offered
+    if (phy_tx_valid && !beat_held) beat_offered = cycle;
+    beat_held = phy_tx_valid && !phy_tx_ready;
     if (!phy_link_up || !phy_up_q) begin
       mon_open = 0;
       return;

@@ -237,14 +237,17 @@
   endtask
 
   // TRANSMIT RATE of 4 KB writes at MPS 256, two from each start byte 0 to 63
-  // back to back, Acks 300 cycles after each TLP; one figure over the run
+  // back to back, Acks 300 cycles after each TLP; one figure over the run.
+  // The per-byte records are module variables because the forked watcher
+  // writes them.
+  longint      rate_byte_first[64];
+  longint      rate_byte_last[64];
+  int unsigned rate_id_byte[int unsigned];
+
   task automatic test_tx_rate();
     real rate;
     real lowest;
     int unsigned lowest_byte;
-    longint byte_first[64];
-    longint byte_last[64];
-    int unsigned id_byte[int unsigned];
     hnt_dll_cfg_t c;
     c = base_cfg();
     c.mps = 3'd1;
@@ -268,13 +271,13 @@
           high = (boundary * 256 + 256 < start_byte + 4096) ? boundary * 256 + 256 : start_byte + 4096;
           if (high <= low) continue;
           t = make_write(++tl_next_id, low, high - low);
-          id_byte[t.id] = start_byte;
+          rate_id_byte[t.id] = start_byte;
           tl_gen_q.push_back(t);
         end
     rate_first = 0;
     rate_bytes = 0;
     rate_on = 1;
-    foreach (byte_first[k]) byte_first[k] = 0;
+    foreach (rate_byte_first[k]) rate_byte_first[k] = 0;
     // Per start byte, from its first start to its last end on the PHY port
     fork
       drain(200_000);
@@ -285,9 +288,9 @@
           @(posedge clk);
           while (seen < rm.sent_new) begin
             int unsigned start_byte;
-            start_byte = id_byte[rm.taken[seen].id];
-            if (byte_first[start_byte] == 0) byte_first[start_byte] = mon_start_cycle;
-            byte_last[start_byte] = cycle;
+            start_byte = rate_id_byte[rm.taken[seen].id];
+            if (rate_byte_first[start_byte] == 0) rate_byte_first[start_byte] = mon_start_cycle;
+            rate_byte_last[start_byte] = cycle;
             seen++;
           end
         end
@@ -300,8 +303,8 @@
     lowest = 1.0e9;
     for (int unsigned k = 0; k < 64; k++) begin
       real byte_rate;
-      byte_rate = real'(2 * 4096) / real'(byte_last[k] - byte_first[k] + 1);
-      if (byte_first[k] != 0 && byte_rate < lowest) begin
+      byte_rate = real'(2 * 4096) / real'(rate_byte_last[k] - rate_byte_first[k] + 1);
+      if (rate_byte_first[k] != 0 && byte_rate < lowest) begin
         lowest = byte_rate;
         lowest_byte = k;
       end
