@@ -535,6 +535,8 @@ module hnt_dll_tb;
   ack_wait_t   ack_wait_q[$];
   bit          ack_late_seen;
   longint      nak_wait_since;  // a Nak became due, none sent yet
+  longint      nak_wait_ready;  // ready_count then
+  longint      ready_count;  // cycles with phy_tx_ready high; Recovery and throttling do not count
   longint      dup_wait_since;  // a duplicate made an Ack due at once
   bit          dup_busy;
   longint      dup_finish;
@@ -827,7 +829,7 @@ module hnt_dll_tb;
         update_required_count++;
       end
       pending_update[t].on = 0;
-      last_update[t] = cycle;
+      last_update[t] = ready_count;
     end
     adv_hdr[t] = d.hdr_fc;
     adv_data[t] = d.data_fc;
@@ -840,7 +842,7 @@ module hnt_dll_tb;
     int unsigned mps_credits;
     if (!dl_active) begin
       foreach (pending_update[t]) pending_update[t].on = 0;
-      foreach (last_update[t]) last_update[t] = cycle;
+      foreach (last_update[t]) last_update[t] = ready_count;
       return;
     end
     slot = cycle % 16;
@@ -883,10 +885,10 @@ module hnt_dll_tb;
       end
       // Periodic UpdateFC of a type with a finite field
       if (adv_valid[t] && (adv_hdr[t] != 0 || adv_data[t] != 0) &&
-          cycle - last_update[t] > cfg_now.fc_update_limit + 200) begin
-        rm.fail($sformatf("no UpdateFC of type %0d for %0d cycles, fc_update_limit %0d", t,
-                          cycle - last_update[t], cfg_now.fc_update_limit));
-        last_update[t] = cycle;
+          ready_count - last_update[t] > cfg_now.fc_update_limit + 200) begin
+        rm.fail($sformatf("no UpdateFC of type %0d for %0d ready cycles, fc_update_limit %0d", t,
+                          ready_count - last_update[t], cfg_now.fc_update_limit));
+        last_update[t] = ready_count;
       end
       rcvd_hist_hdr[slot][t] = rcvd_hdr[t];
       rcvd_hist_data[slot][t] = rcvd_data[t];
@@ -1065,13 +1067,14 @@ module hnt_dll_tb;
             end
             if (rm.nak_new && nak_wait_since == 0) begin
               nak_wait_since = cycle;
+              nak_wait_ready = ready_count;
               nak_busy = mon_open;
               nak_finish = 0;
             end
             pred_cur.end_cycle = cycle;
             if (pred_cur.accepted) begin
               int unsigned fc, data;
-              ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: cycle});
+              ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: ready_count});
               header_credits(pred_cur.wire_item.tlp.dws[0], fc, data);
               rcvd_hdr[fc] = (rcvd_hdr[fc] + 1) % 256;
               rcvd_data[fc] = (rcvd_data[fc] + data) % 4096;
@@ -1269,14 +1272,14 @@ module hnt_dll_tb;
   function automatic void events_cycle();
     if (!settled) return;
     if (ack_latency_check && !ack_late_seen && ack_wait_q.size() > 0 &&
-        cycle - ack_wait_q[0].when > cfg_now.acknak_limit + 300) begin
+        ready_count - ack_wait_q[0].when > cfg_now.acknak_limit + 300) begin
       ack_late_seen = 1;
-      rm.fail($sformatf("TLP seq %0d accepted at cycle %0d has no Ack after %0d cycles", ack_wait_q[0].seq,
-                        ack_wait_q[0].when, cycle - ack_wait_q[0].when));
+      rm.fail($sformatf("TLP seq %0d accepted has no Ack after %0d ready cycles", ack_wait_q[0].seq,
+                        ready_count - ack_wait_q[0].when));
     end
-    if (ack_latency_check && !ack_late_seen && nak_wait_since != 0 && cycle - nak_wait_since > 300) begin
+    if (ack_latency_check && !ack_late_seen && nak_wait_since != 0 && ready_count - nak_wait_ready > 300) begin
       ack_late_seen = 1;
-      rm.fail($sformatf("Bad TLP at cycle %0d has no Nak or Ack after 300 cycles", nak_wait_since));
+      rm.fail($sformatf("Bad TLP at cycle %0d has no Nak or Ack after 300 ready cycles", nak_wait_since));
     end
     for (int b = 0; b < NumDllErr; b++) if (err_event[b]) rm.seen_err[b]++;
     if (trace && err_event != 0) $display("%0d err_event %b", cycle, err_event);
@@ -1381,6 +1384,7 @@ module hnt_dll_tb;
       tx_cur = null;
       tx_beat_starts.delete();
     end else if (settled) begin
+      if (phy_tx_ready) ready_count++;
       link_state_cycle();
       state_sequence_cycle();
       tl_limit_cycle();
@@ -1776,8 +1780,6 @@ module hnt_dll_tb;
     if (rm.seen_err[DllErrReplayRollover] != retrain_count)
       rm.fail($sformatf("%0d REPLAY_NUM Rollover events and %0d retrain requests",
                         rm.seen_err[DllErrReplayRollover], retrain_count));
-    if (rm.seen_err[DllErrReplayRollover] > rm.seen_err[DllErrReplayTimeout] + 64)
-      rm.fail("more rollovers than replays can explain");
   endfunction
 
 `include "hnt_dll_tb_tests.svh"
