@@ -89,6 +89,21 @@
     min_checks = 2400;
   endtask
 
+  // MPS 4096: TLPs of up to 1,024 DWs both ways, with LCRC faults
+  task automatic test_mps_4096();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.mps = 3'd5;
+    partner.init_data = '{2047, 512, 0};
+    tl_alloc_init_data = '{1024, 64, 0};
+    start(c);
+    expect_no_timeout = 0;
+    link.dut_tlp_corrupt_pct = 3;
+    link.partner_tlp_corrupt_pct = 3;
+    traffic(200, 200, 0);
+    min_checks = 400;
+  endtask
+
   // NAK AND REPLAY
   task automatic test_nak_replay();
     start(base_cfg());
@@ -222,14 +237,17 @@
   endtask
 
   // TRANSMIT RATE of 4 KB writes at MPS 256, two from each start byte 0 to 63
-  // back to back, Acks 300 cycles after each TLP; one figure over the run
+  // back to back, Acks 300 cycles after each TLP; one figure over the run.
+  // The per-byte records are module variables because the forked watcher
+  // writes them.
+  longint      rate_byte_first[64];
+  longint      rate_byte_last[64];
+  int unsigned rate_id_byte[int unsigned];
+
   task automatic test_tx_rate();
     real rate;
     real lowest;
     int unsigned lowest_byte;
-    longint byte_first[64];
-    longint byte_last[64];
-    int unsigned id_byte[int unsigned];
     hnt_dll_cfg_t c;
     c = base_cfg();
     c.mps = 3'd1;
@@ -253,13 +271,13 @@
           high = (boundary * 256 + 256 < start_byte + 4096) ? boundary * 256 + 256 : start_byte + 4096;
           if (high <= low) continue;
           t = make_write(++tl_next_id, low, high - low);
-          id_byte[t.id] = start_byte;
+          rate_id_byte[t.id] = start_byte;
           tl_gen_q.push_back(t);
         end
     rate_first = 0;
     rate_bytes = 0;
     rate_on = 1;
-    foreach (byte_first[k]) byte_first[k] = 0;
+    foreach (rate_byte_first[k]) rate_byte_first[k] = 0;
     // Per start byte, from its first start to its last end on the PHY port
     fork
       drain(200_000);
@@ -270,9 +288,9 @@
           @(posedge clk);
           while (seen < rm.sent_new) begin
             int unsigned start_byte;
-            start_byte = id_byte[rm.taken[seen].id];
-            if (byte_first[start_byte] == 0) byte_first[start_byte] = mon_start_cycle;
-            byte_last[start_byte] = cycle;
+            start_byte = rate_id_byte[rm.taken[seen].id];
+            if (rate_byte_first[start_byte] == 0) rate_byte_first[start_byte] = mon_start_cycle;
+            rate_byte_last[start_byte] = cycle;
             seen++;
           end
         end
@@ -285,8 +303,8 @@
     lowest = 1.0e9;
     for (int unsigned k = 0; k < 64; k++) begin
       real byte_rate;
-      byte_rate = real'(2 * 4096) / real'(byte_last[k] - byte_first[k] + 1);
-      if (byte_first[k] != 0 && byte_rate < lowest) begin
+      byte_rate = real'(2 * 4096) / real'(rate_byte_last[k] - rate_byte_first[k] + 1);
+      if (rate_byte_first[k] != 0 && byte_rate < lowest) begin
         lowest = byte_rate;
         lowest_byte = k;
       end
@@ -740,6 +758,7 @@
       "short_pack": test_short_pack();
       "throttle": test_throttle();
       "cfg_change": test_cfg_change();
+      "mps_4096": test_mps_4096();
       "nak_replay": test_nak_replay();
       "replay_timeout": test_replay_timeout();
       "replay_rollover": test_replay_rollover();
