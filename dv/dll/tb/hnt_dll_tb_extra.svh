@@ -725,6 +725,7 @@
 
   task automatic test_dl4_eight_dllps();
     int unsigned bursts;
+    logic [11:0] last_nak;
     start(base_cfg());
     expect_no_timeout = 0;
     link.dut_dllp_burst_pct = 100;
@@ -734,6 +735,7 @@
     queue_partner(300, 0);
     bursts = 0;
     partner.acks_on = 0;
+    last_nak = rm.ackd;
     for (int k = 0; k < 1500; k++) begin
       @(posedge clk);
       if (!dl_active || partner.state != PartnerActive) continue;
@@ -743,9 +745,14 @@
         // the newest TLP on the PHY: a valid number whenever the DLLP arrives
         newest = (rm.sent_new == 0) ? rm.ackd : 12'(rm.sent_new - 1);
         pick = $urandom_range(19, 0);
+        // a Nak only with progress, so that REPLAY_NUM never rolls over
+        if (pick == 6 && newest == last_nak) pick = 0;
         case (pick)
           0, 1, 2, 3, 4, 5: partner.inject_dllp(dllp_acknak(0, newest));
-          6: partner.inject_dllp(dllp_acknak(1, newest));
+          6: begin
+            partner.inject_dllp(dllp_acknak(1, newest));
+            last_nak = newest;
+          end
           7, 8, 9, 10: begin
             logic [1:0] hs, ds;
             logic [7:0] hfc;
@@ -968,14 +975,14 @@
     `WAIT_FOR(rm.sent_new >= 51, 1000, "the first of three TLPs sent")
     sent_cycle = cycle;
     wait_cycles(100);
-    recovery_left = 601;
-    wait_cycles(600);
-    require(timeout_cycles.size() == seen, "no timeout during 600 cycles of Recovery");
+    recovery_left = 301;
+    wait_cycles(300);
+    require(timeout_cycles.size() == seen, "no timeout during 300 cycles of Recovery");
     `WAIT_FOR(timeout_cycles.size() > seen, 400, "the timeout after Recovery")
     if (timeout_cycles.size() > seen) begin
       gap = timeout_cycles[seen] - sent_cycle;
-      $display("FIGURE dll_timer_with_recovery %0d cycles from the first TLP (limit 200 with 600 held)", gap);
-      require(gap >= 800 - 20 && gap <= 800 + 30, $sformatf("timeout %0d cycles after the TLP, expected about 800", gap));
+      $display("FIGURE dll_timer_with_recovery %0d cycles from the first TLP (limit 200 with 300 held)", gap);
+      require(gap >= 500 - 20 && gap <= 500 + 30, $sformatf("timeout %0d cycles after the TLP, expected about 500", gap));
     end
     link.dut_acknak_drop = 0;
     traffic(50, 50, 0);
