@@ -31,13 +31,13 @@ case ${BLOCK:-tl} in
     export TABLE=dv/mutants/table.tsv
     enabled=dv/mutants/enabled_units.txt
     waivers=dv/mutants/waivers.txt
-    test_lists=(dv/unit/*/tests.txt dv/tests/tests.txt)
+    test_lists="dv/unit/*/tests.txt dv/tests/tests.txt"
     ;;
   dll)
     export TABLE=dv/mutants/dll_table.tsv
     enabled=dv/mutants/dll_enabled_units.txt
     waivers=dv/mutants/dll_waivers.txt
-    test_lists=(dv/dll/unit/*/tests.txt dv/dll/tests.txt dv/dll/tests_extra.txt)
+    test_lists="dv/dll/unit/*/tests.txt dv/dll/tests.txt dv/dll/tests_extra.txt"
     ;;
   *)
     echo "mutants: unknown BLOCK ${BLOCK}"
@@ -45,6 +45,7 @@ case ${BLOCK:-tl} in
     exit 1
     ;;
 esac
+export TEST_LISTS=$test_lists
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-120}
 export PROOF_TIMEOUT=${PROOF_TIMEOUT:-1800}
 export PROOF_JOBS=${PROOF_JOBS:-4}
@@ -92,7 +93,9 @@ export SOURCES=$sources
 
 # Columns of a test line: name top dut filelist seed plusargs.
 test_line() {
-  cat "${test_lists[@]}" 2>/dev/null | grep -v -E '^\s*(#|$)' | awk -v t="$1" '$1 == t' | head -n 1
+  # The lists are globbed here, in the shell that runs the test.
+  # shellcheck disable=SC2086
+  cat $TEST_LISTS 2>/dev/null | grep -v -E '^\s*(#|$)' | awk -v t="$1" '$1 == t' | head -n 1
 }
 
 # Runs one test in a copy; prints pass, fail, timeout or no-build.
