@@ -1,6 +1,9 @@
 Design review
 =============
 
+Huntite-TL
+----------
+
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below is a case that failed on the
 plan as first written, with the fix now built into the design. A second
@@ -342,3 +345,110 @@ design.
        queued TLPs that have not started. The design already did so.
      - Top test ``nr12_flr_msg_wait``. Unit tests ``msg_err_random_1`` and
        ``msg_err_random_2``.
+
+Huntite-DLL
+-----------
+
+The plan of Huntite-DLL was reviewed before design work by a reviewer who had
+the requirements, the plan and Huntite-TL's DLL ports, and who worked cases
+through the plan against the PCIe specification's data link layer rules. The
+plan was fixed as below. DL-6 to DL-8 are the lesser points of the same
+review. The tests named are in ``dv/dll/tests.txt`` and
+``dv/dll/tests_extra.txt`` and run in the DLL testbench (``hnt_dll_tb``), and
+the known issues list says which of them still fail on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DL-1
+     - At MPS 512 the TL is sending a 9-beat write and its first lanes are
+       already on the PHY port when a Nak arrives or REPLAY_TIMER expires.
+       ``tx_wait`` rose for the pending replay, so the rest of the write never
+       entered, while the replay waited for that write to end. The transmit
+       path hung with a gap inside a TLP on the PHY. Raising ``tx_wait`` for
+       replay buffer room inside an open TLP did the same.
+     - high
+     - While a TLP is open at the TL port, ``tx_wait`` depends on lane FIFO
+       space alone. A pending replay, replay buffer room (the largest TLP and
+       what the pipeline holds) and the 2,048 window apply only between TLPs.
+       A beat that ends the open TLP is always taken, and a TLP starting in
+       the same beat waits in the lane FIFO.
+     - ``dll_dl1_nak_mid_write``, ``dll_dl1_timer_mid_write``,
+       ``dll_dl1_ring_mid_write``
+   * - DL-2
+     - Every TLP up to 99 is acknowledged (ACKD_SEQ 99), TLP 100 is corrupted
+       on the wire and the partner sends Nak 99. The plan took only the
+       unacknowledged range as valid, so the Nak was a Data Link Protocol
+       Error and nothing was replayed until the timer expired. The first TLP
+       after link up (Nak 4095) failed the same way.
+     - high
+     - ACKD_SEQ is a valid number. An Ack at ACKD_SEQ does nothing, and a Nak
+       at ACKD_SEQ replays everything unacknowledged.
+     - ``dll_dl2_nak_ackd_pause``, ``dll_dl2_nak_first_tlp``,
+       ``dll_dl2_acks_in_replay``
+   * - DL-3
+     - The PHY's link goes down while a 512-byte write is passed to the TL
+       cut-through. The receive state was cleared, the TL never saw an end,
+       and after retraining it took the next TLP as more payload. On
+       transmit, the tail of a TLP the TL had started waited at ``tx_wait``
+       and entered after the sequence numbers restarted, a headless TLP with
+       a good LCRC.
+     - high
+     - At link down, a TLP open at the TL is closed with one end beat carrying
+       ``rx_discard``. Outside DL_Up, ``tx_wait`` is low and every TL beat is
+       taken and dropped. At ``rst_n`` of the block, ``fc_link_up`` falls and
+       the TL's own link-down rule cuts the open TLP.
+     - ``dll_dl3_down_rx_mid``, ``dll_dl3_down_tx_mid``,
+       ``dll_dl3_down_held_end``, ``dll_dl3_rst_mid``, and ``dll_first_cycle``
+       for a transfer in the first cycle after link down
+   * - DL-4
+     - The DLLP receive port took four DLLPs a cycle, counting 10 bytes per
+       DLLP. A DLLP is 8 bytes on the wire with its SDP token, so a partner
+       sending Acks, UpdateFCs or InitFC1s back to back delivers about 4.6 a
+       cycle and the PHY's queue overflows.
+     - medium
+     - The port takes up to eight DLLPs a cycle in wire order, and the Ack and
+       Nak effect of all of them is applied in order.
+     - ``dll_dl4_eight_dllps``, ``dll_dllp_burst``
+   * - DL-5
+     - MPS 512 and 128 posted data credits. The host's writes leave 16
+       credits and its next 512-byte write waits. The TL frees credits, but
+       with credits never at zero the UpdateFC ranked below new TLPs and,
+       under steady DMA writes, waited for the update timer, so host writes
+       crawled.
+     - medium
+     - An UpdateFC is required, and sent ahead of new TLPs, when the type's
+       header credits left were zero or its data credits left were below
+       MPS. The block counts the credits received from the TLPs it accepts to
+       know which case holds. A required UpdateFC is on the PHY within 8
+       cycles of its ``fc_update_ack``, and other UpdateFCs within 64 cycles.
+     - ``dll_dl5_update_required``
+   * - DL-6
+     - Four REPLAY_TIMER expiries on an idle link, or during Recovery, raise a
+       REPLAY_NUM rollover and a retrain request with nothing wrong.
+     - low
+     - REPLAY_TIMER is held while ``phy_recovery`` is high, and is reset and
+       held when an Ack empties the replay buffer. A Nak that makes progress
+       clears REPLAY_NUM.
+     - ``dll_lp_timer_idle``, ``dll_replay_timeout``
+   * - DL-7
+     - Credits consumed for the scaled-credit translation, if counted at the
+       PHY port, count replays again, and the TL is then given fewer credits
+       than the partner granted, or more than 127 headers outstanding.
+     - low
+     - Consumed credits are counted once per TLP where the start is taken
+       from the TL, never at the PHY port.
+     - ``dll_lp_scaled_replay``
+   * - DL-8
+     - The 16 KB replay buffer stores whole lanes, so a stream of 16-byte
+       writes covers about 275 cycles of Ack round trip, not 360.
+     - low
+     - None in the design. The specification states the coverage per TLP
+       size, and the figure is measured.
+     - ``dll_fig_tx_16b`` (reported, no target)
