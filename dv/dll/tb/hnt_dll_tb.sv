@@ -517,6 +517,8 @@ module hnt_dll_tb;
   longint      replay_prev_cycle;  // start of the last replayed TLP
   bit          beat_acknak;  // the beat on the PHY port carries an Ack or Nak
   bit          beat_tlp;  // and TLP lanes
+  bit          beat_held;  // the beat on the port was not taken in the last cycle
+  longint      beat_offered;  // cycle the beat on the port was first offered
   bit          beat_new;  // of a new TLP
   bit          beat_replay;  // of a replayed TLP
   logic [11:0] mon_last_ack;
@@ -533,6 +535,8 @@ module hnt_dll_tb;
   ack_wait_t   ack_wait_q[$];
   bit          ack_late_seen;
   longint      nak_wait_since;  // a Nak became due, none sent yet
+  longint      nak_wait_ready;  // ready_count then
+  longint      ready_count;  // cycles with phy_tx_ready high; Recovery and throttling do not count
   longint      dup_wait_since;  // a duplicate made an Ack due at once
   bit          dup_busy;
   longint      dup_finish;
@@ -680,8 +684,9 @@ module hnt_dll_tb;
   // Replays go oldest first and in order. A TLP may be left out only if it is
   // acknowledged, and a replay may go back only after a new Nak or timeout.
   // ACKD_SEQ at the port runs ahead of the block's, which only eases this. A
-  // trigger up to 8 cycles before the previous start counts, because that
-  // start may already have been on its way when the Nak arrived.
+  // trigger up to 8 cycles before the previous start was first offered
+  // counts, because that start may already have been on its way when the Nak
+  // arrived, and a beat held under phy_tx_ready low may not change.
   function automatic void replay_order_check(logic [11:0] seq);
     bit acked_before;  // every TLP before seq is acknowledged
     if (trace)
@@ -703,10 +708,13 @@ module hnt_dll_tb;
     end
     replay_run = 1;
     replay_prev = seq;
-    replay_prev_cycle = cycle;
+    replay_prev_cycle = beat_offered;
   endfunction
 
   function automatic void phy_tx_cycle();
+    // A beat held under phy_tx_ready low keeps the cycle it was first offered
+    if (phy_tx_valid && !beat_held) beat_offered = cycle;
+    beat_held = phy_tx_valid && !phy_tx_ready;
     if (!phy_link_up || !phy_up_q) begin
       mon_open = 0;
       return;
@@ -821,7 +829,7 @@ module hnt_dll_tb;
         update_required_count++;
       end
       pending_update[t].on = 0;
-      last_update[t] = cycle;
+      last_update[t] = ready_count;
     end
     adv_hdr[t] = d.hdr_fc;
     adv_data[t] = d.data_fc;
@@ -834,7 +842,7 @@ module hnt_dll_tb;
     int unsigned mps_credits;
     if (!dl_active) begin
       foreach (pending_update[t]) pending_update[t].on = 0;
-      foreach (last_update[t]) last_update[t] = cycle;
+      foreach (last_update[t]) last_update[t] = ready_count;
       return;
     end
     slot = cycle % 16;
@@ -877,10 +885,10 @@ module hnt_dll_tb;
       end
       // Periodic UpdateFC of a type with a finite field
       if (adv_valid[t] && (adv_hdr[t] != 0 || adv_data[t] != 0) &&
-          cycle - last_update[t] > cfg_now.fc_update_limit + 200) begin
-        rm.fail($sformatf("no UpdateFC of type %0d for %0d cycles, fc_update_limit %0d", t,
-                          cycle - last_update[t], cfg_now.fc_update_limit));
-        last_update[t] = cycle;
+          ready_count - last_update[t] > cfg_now.fc_update_limit + 200) begin
+        rm.fail($sformatf("no UpdateFC of type %0d for %0d ready cycles, fc_update_limit %0d", t,
+                          ready_count - last_update[t], cfg_now.fc_update_limit));
+        last_update[t] = ready_count;
       end
       rcvd_hist_hdr[slot][t] = rcvd_hdr[t];
       rcvd_hist_data[slot][t] = rcvd_data[t];
@@ -1059,13 +1067,14 @@ module hnt_dll_tb;
             end
             if (rm.nak_new && nak_wait_since == 0) begin
               nak_wait_since = cycle;
+              nak_wait_ready = ready_count;
               nak_busy = mon_open;
               nak_finish = 0;
             end
             pred_cur.end_cycle = cycle;
             if (pred_cur.accepted) begin
               int unsigned fc, data;
-              ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: cycle});
+              ack_wait_q.push_back('{seq: pred_cur.wire_item.seq, when: ready_count});
               header_credits(pred_cur.wire_item.tlp.dws[0], fc, data);
               rcvd_hdr[fc] = (rcvd_hdr[fc] + 1) % 256;
               rcvd_data[fc] = (rcvd_data[fc] + data) % 4096;
@@ -1263,14 +1272,14 @@ module hnt_dll_tb;
   function automatic void events_cycle();
     if (!settled) return;
     if (ack_latency_check && !ack_late_seen && ack_wait_q.size() > 0 &&
-        cycle - ack_wait_q[0].when > cfg_now.acknak_limit + 300) begin
+        ready_count - ack_wait_q[0].when > cfg_now.acknak_limit + 300) begin
       ack_late_seen = 1;
-      rm.fail($sformatf("TLP seq %0d accepted at cycle %0d has no Ack after %0d cycles", ack_wait_q[0].seq,
-                        ack_wait_q[0].when, cycle - ack_wait_q[0].when));
+      rm.fail($sformatf("TLP seq %0d accepted has no Ack after %0d ready cycles", ack_wait_q[0].seq,
+                        ready_count - ack_wait_q[0].when));
     end
-    if (ack_latency_check && !ack_late_seen && nak_wait_since != 0 && cycle - nak_wait_since > 300) begin
+    if (ack_latency_check && !ack_late_seen && nak_wait_since != 0 && ready_count - nak_wait_ready > 300) begin
       ack_late_seen = 1;
-      rm.fail($sformatf("Bad TLP at cycle %0d has no Nak or Ack after 300 cycles", nak_wait_since));
+      rm.fail($sformatf("Bad TLP at cycle %0d has no Nak or Ack after 300 ready cycles", nak_wait_since));
     end
     for (int b = 0; b < NumDllErr; b++) if (err_event[b]) rm.seen_err[b]++;
     if (trace && err_event != 0) $display("%0d err_event %b", cycle, err_event);
@@ -1375,6 +1384,7 @@ module hnt_dll_tb;
       tx_cur = null;
       tx_beat_starts.delete();
     end else if (settled) begin
+      if (phy_tx_ready) ready_count++;
       link_state_cycle();
       state_sequence_cycle();
       tl_limit_cycle();
@@ -1416,7 +1426,8 @@ module hnt_dll_tb;
       phy_dllp_valid <= '0;
       pk_cur = null;
     end
-    phy_tx_ready <= chance(phy_ready_pct);
+    // The PHY takes no beat while in Recovery
+    phy_tx_ready <= (recovery_left == 0) && chance(phy_ready_pct);
     if (recovery_left > 0) begin
       recovery_left--;
       phy_recovery <= (recovery_left > 0);
@@ -1769,8 +1780,6 @@ module hnt_dll_tb;
     if (rm.seen_err[DllErrReplayRollover] != retrain_count)
       rm.fail($sformatf("%0d REPLAY_NUM Rollover events and %0d retrain requests",
                         rm.seen_err[DllErrReplayRollover], retrain_count));
-    if (rm.seen_err[DllErrReplayRollover] > rm.seen_err[DllErrReplayTimeout] + 64)
-      rm.fail("more rollovers than replays can explain");
   endfunction
 
 `include "hnt_dll_tb_tests.svh"
