@@ -667,11 +667,14 @@ module hnt_dll_tb;
           void'(ack_wait_q.pop_front());
       end
       KindInit1, KindInit2, KindUpdate: begin
+        if ((d.kind == KindInit1 && status.state == DlInit1) || (d.kind == KindInit2 && status.state == DlInit2))
+          init_last = ready_count;
         if (!alloc_seen[2*d.fc].exists(d.hdr_fc) || !alloc_seen[2*d.fc+1].exists(d.data_fc))
           tb_fail($sformatf("%s carries values fc_alloc never held", dllp_show(body)));
         update_seen(d);
       end
       KindFeature: begin
+        if (status.state == DlFeature) init_last = ready_count;
         if (d.features != {22'b0, cfg_link.scaled_fc_en})
           tb_fail($sformatf("Feature DLLP advertises %h with scaled_fc_en %0d", d.features,
                             cfg_link.scaled_fc_en));
@@ -1299,10 +1302,22 @@ module hnt_dll_tb;
   // Link state sequence of the specification's state table
   hnt_dll_state_e state_q;
   bit             state_q_valid;
+  longint         init_last;  // ready_count at the last Feature or InitFC DLLP of the block
+  bit             init_late_seen;
 
   function automatic void state_sequence_cycle();
     hnt_dll_state_e now_state;
     now_state = status.state;
+    // Feature, InitFC1 and InitFC2 DLLPs repeat every initfc_limit cycles
+    if (!state_q_valid || now_state != state_q) begin
+      init_last = ready_count;
+      init_late_seen = 0;
+    end else if (now_state inside {DlFeature, DlInit1, DlInit2} && !init_late_seen &&
+                 ready_count - init_last > cfg_link.initfc_limit + 32) begin
+      init_late_seen = 1;
+      tb_fail($sformatf("no DLLP of %s repeated for %0d ready cycles, initfc_limit %0d", now_state.name(),
+                        ready_count - init_last, cfg_link.initfc_limit));
+    end
     if (state_q_valid && now_state != state_q && now_state != DlInactive) begin
       bit legal;
       case (state_q)

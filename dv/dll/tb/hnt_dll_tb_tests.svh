@@ -522,6 +522,42 @@
     min_checks = 1200;
   endtask
 
+  // HEADER AND DATA SCALES DIFFERENT
+  task automatic test_scaled_mixed();
+    partner.hdr_scale = 2'b11;
+    partner.data_scale = 2'b10;
+    partner.init_hdr = '{1600, 800, 0};
+    partner.init_data = '{6000, 800, 0};
+    partner.drain_max = 150;
+    start(base_cfg());
+    require(status.scaled_fc, "Scaled Flow Control active");
+    traffic(900, 300, 0);
+    min_checks = 1200;
+  endtask
+
+  // SLOW PARTNER: the block repeats Feature and InitFC DLLPs while it waits
+  task automatic test_init_repeat();
+    hnt_dll_cfg_t c;
+    c = base_cfg();
+    c.initfc_limit = 16'd20;
+    link.latency_min = 120;
+    link.latency_max = 120;
+    partner.initfc_interval = 200;
+    start(c);
+    link.latency_min = 4;
+    link.latency_max = 12;
+    traffic(200, 200, 0);
+    link_down();
+    partner.feature_mode = 0;
+    link.latency_min = 150;
+    link.latency_max = 150;
+    link_up_wait();
+    link.latency_min = 4;
+    link.latency_max = 12;
+    traffic(200, 200, 0);
+    min_checks = 800;
+  endtask
+
   // LINK DOWN IN MID-PACKET
   task automatic test_linkdown_tx();
     hnt_dll_cfg_t c;
@@ -780,6 +816,8 @@
       "scaled_1": test_scaled(2'b01);
       "scaled_4": test_scaled(2'b10);
       "scaled_16": test_scaled(2'b11);
+      "scaled_mixed": test_scaled_mixed();
+      "init_repeat": test_init_repeat();
       "linkdown_tx": test_linkdown_tx();
       "linkdown_rx": test_linkdown_rx();
       "linkdown_wait": test_linkdown_wait();
