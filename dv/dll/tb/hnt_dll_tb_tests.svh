@@ -543,6 +543,13 @@
     link.latency_min = 120;
     link.latency_max = 120;
     partner.initfc_interval = 200;
+    // Acks and Naks during training are dropped with no event
+    fork
+      repeat (12) begin
+        wait_cycles(25);
+        partner.inject_dllp(dllp_acknak($urandom_range(1, 0), 12'($urandom)));
+      end
+    join_none
     start(c);
     link.latency_min = 4;
     link.latency_max = 12;
