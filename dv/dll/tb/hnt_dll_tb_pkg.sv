@@ -438,6 +438,7 @@ package hnt_dll_tb_pkg;
     int unsigned dut_idle_pct;  // idle beats on the PHY receive port, also inside TLPs
     int unsigned dut_pack2_pct = 100;  // a second start in lane 1
     int unsigned dut_lane0_skip_pct = 5;  // a start left for lane 1
+    int unsigned null_min_dw = 4;  // shortest TLP the PHY ends bad
     int unsigned dut_dllp_max_slots = 8;
     int unsigned dut_dllp_burst_pct = 50;  // hold DLLPs back to send them in full cycles
 
@@ -495,7 +496,7 @@ package hnt_dll_tb_pkg;
       if (chance(null_pct)) begin
         int unsigned keep;
         w.bad = 1;
-        keep = $urandom_range(w.dws.size(), 4);
+        keep = $urandom_range(w.dws.size(), null_min_dw);
         while (w.dws.size() > keep) void'(w.dws.pop_back());
         w.dws[w.dws.size()-1] = ~w.dws[w.dws.size()-1];
         count({dir, " TLP nullified"});

@@ -346,6 +346,16 @@
     min_checks = 1000;
   endtask
 
+  // TLPs ended bad by the PHY at any length, down to one DW
+  task automatic test_nullified_short();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    link.null_min_dw = 1;
+    link.dut_tlp_null_pct = 8;
+    traffic(200, 500, 0);
+    min_checks = 700;
+  endtask
+
   // BAD DLLPs both ways
   task automatic test_bad_dllp();
     start(base_cfg());
@@ -809,6 +819,7 @@
       "duplicates": test_duplicates();
       "bad_lcrc": test_bad_lcrc();
       "nullified": test_nullified();
+      "nullified_short": test_nullified_short();
       "bad_dllp": test_bad_dllp();
       "acknak_range": test_acknak_range();
       "fc_errors": test_fc_errors();
