@@ -553,11 +553,14 @@
     link.latency_min = 120;
     link.latency_max = 120;
     partner.initfc_interval = 200;
-    // Acks and Naks during training are dropped with no event
+    // Acks and Naks during training are dropped with no event, and so is a
+    // TLP that starts outside DL_Up. Its sequence number is far ahead, so one
+    // that lands in FC_INIT2 is a Bad TLP, which the predictor expects.
     fork
       repeat (12) begin
         wait_cycles(25);
         partner.inject_dllp(dllp_acknak($urandom_range(1, 0), 12'($urandom)));
+        if (!fc_link_up) link.send_tlp_to_dut(make_wire(make_tlp(32'h7000_0000, 16, 1), 12'h800), cycle);
       end
     join_none
     start(c);
