@@ -346,6 +346,16 @@
     min_checks = 1000;
   endtask
 
+  // TLPs ended bad by the PHY at any length, down to one DW
+  task automatic test_nullified_short();
+    start(base_cfg());
+    expect_no_timeout = 0;
+    link.null_min_dw = 1;
+    link.dut_tlp_null_pct = 8;
+    traffic(200, 500, 0);
+    min_checks = 700;
+  endtask
+
   // BAD DLLPs both ways
   task automatic test_bad_dllp();
     start(base_cfg());
@@ -543,6 +553,16 @@
     link.latency_min = 120;
     link.latency_max = 120;
     partner.initfc_interval = 200;
+    // Acks and Naks during training are dropped with no event, and so is a
+    // TLP that starts outside DL_Up. Its sequence number is far ahead, so one
+    // that lands in FC_INIT2 is a Bad TLP, which the predictor expects.
+    fork
+      repeat (12) begin
+        wait_cycles(25);
+        partner.inject_dllp(dllp_acknak($urandom_range(1, 0), 12'($urandom)));
+        if (!fc_link_up) link.send_tlp_to_dut(make_wire(make_tlp(32'h7000_0000, 16, 1), 12'h800), cycle);
+      end
+    join_none
     start(c);
     link.latency_min = 4;
     link.latency_max = 12;
@@ -802,6 +822,7 @@
       "duplicates": test_duplicates();
       "bad_lcrc": test_bad_lcrc();
       "nullified": test_nullified();
+      "nullified_short": test_nullified_short();
       "bad_dllp": test_bad_dllp();
       "acknak_range": test_acknak_range();
       "fc_errors": test_fc_errors();
