@@ -35,6 +35,25 @@ module tb_hnt_dll_lcrc;
     return result;
   endfunction
 
+  // The same register from a zero seed and without the sequence bytes: what a
+  // lane would carry if the DWs before it were taken as part of a packet.
+  function automatic dw_t crc_from_zero(dw_t dws[$]);
+    logic [31:0] crc;
+    logic        feedback;
+    dw_t         result;
+    crc = '0;
+    foreach (dws[dw]) begin
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        feedback = dws[dw][bit_index] ^ crc[31];
+        crc      = {crc[30:0], 1'b0} ^ (feedback ? 32'h04c1_1db7 : 32'h0);
+      end
+    end
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      result[bit_index] = !crc[31-bit_index];
+    end
+    return result;
+  endfunction
+
   function automatic dw_t random_dw();
     return $urandom();
   endfunction
@@ -214,6 +233,45 @@ module tb_hnt_dll_lcrc;
     rx_good += (crc == dws[length]);
   endtask
 
+  // LANES WITHOUT A START
+  // After a reset the PHY may still deliver the rest of a TLP. Those lanes are
+  // idle however they end: two idle lanes, then an end lane whose DW at eop_dw
+  // matches the register over all of them from a zero state.
+  typedef hnt_dll_rx_lane_t [DllLanes-1:0] rx_beat_t;
+
+  rx_beat_t orphan_queue[$];
+  int       orphans;
+
+  task automatic make_orphan();
+    rx_beat_t first;
+    rx_beat_t second;
+    dw_t      dws    [$];
+    int       end_dw;
+    first  = '0;
+    second = '0;
+    for (int lane = 0; lane < DllLanes; lane++) begin
+      first[lane].valid = $urandom_range(0, 1);
+      for (int dw = 0; dw < DllLaneDw; dw++) begin
+        first[lane].data[dw*DllDwW+:DllDwW] = random_dw();
+        dws.push_back(first[lane].data[dw*DllDwW+:DllDwW]);
+      end
+    end
+    end_dw = $urandom_range(0, DllLaneDw - 1);
+    for (int dw = 0; dw < DllLaneDw; dw++) begin
+      second[0].data[dw*DllDwW+:DllDwW] = random_dw();
+      second[1].data[dw*DllDwW+:DllDwW] = random_dw();
+      if (dw < end_dw) begin
+        dws.push_back(second[0].data[dw*DllDwW+:DllDwW]);
+      end
+    end
+    second[0].data[end_dw*DllDwW+:DllDwW] = crc_from_zero(dws);
+    second[0].eop    = 1'b1;
+    second[0].eop_dw = 3'(end_dw);
+    orphan_queue.push_back(first);
+    orphan_queue.push_back(second);
+    orphans++;
+  endtask
+
   // EXPECTATION PIPE
   typedef struct {
     logic [DllLanes-1:0]             valid;
@@ -229,6 +287,7 @@ module tb_hnt_dll_lcrc;
   int      checked_tx_ends;
   int      checked_rx_ends;
   int      clears;
+  int      resets;
   int      cycles;
 
   task automatic check_outputs();
@@ -306,7 +365,10 @@ module tb_hnt_dll_lcrc;
     tx_in_valid <= applied.valid;
 
     // Receive: a whole beat or an idle cycle, idle cycles also inside a TLP
-    if ($urandom_range(0, 9) < 7) begin
+    if (orphan_queue.size() != 0) begin
+      applied.rx_valid = 2'b11;
+      applied.rx_lane  = orphan_queue.pop_front();
+    end else if ($urandom_range(0, 9) < 7) begin
       applied.rx_valid = 2'b11;
       for (int lane = 0; lane < DllLanes; lane++) begin
         if (rx_queue.size() == 0) begin
@@ -348,6 +410,8 @@ module tb_hnt_dll_lcrc;
     checked_tx_ends = 0;
     checked_rx_ends = 0;
     clears          = 0;
+    resets          = 0;
+    orphans         = 0;
     rst_n           = 1'b0;
     clear           = 1'b0;
     tx_in_valid     = '0;
@@ -358,15 +422,47 @@ module tb_hnt_dll_lcrc;
     foreach (expect_pipe[stage]) expect_pipe[stage] = '{default: '0};
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    make_orphan();
 
     // An input in the first cycle after reset is taken.
     for (cycles = 0; cycles < total_cycles; cycles++) begin
       @(posedge clk);
+      if (!rst_n) begin
+        // A reset drops every lane on its way and shows none.
+        if (tx_out_valid !== '0 || rx_out_valid !== '0 || rx_out_ok !== '0) begin
+          $error("output during reset");
+          errors++;
+        end
+        foreach (expect_pipe[stage]) expect_pipe[stage] = '{default: '0};
+        applied = '{default: '0};
+        tx_queue.delete();
+        tx_expect_queue.delete();
+        rx_queue.delete();
+        rx_ok_queue.delete();
+        tx_in_valid <= '0;
+        rx_in_valid <= '0;
+        clear       <= 1'b0;
+        if ($urandom_range(0, 1) == 0) begin
+          // The first cycle after the reset takes the orphan beats.
+          rst_n <= 1'b1;
+          make_orphan();
+          drive_next();
+        end
+        continue;
+      end
       check_outputs();
       for (int stage = Latency - 1; stage > 0; stage--) begin
         expect_pipe[stage] = expect_pipe[stage-1];
       end
       expect_pipe[0] = applied;
+      if ((cycles > 100) && ($urandom_range(0, 1999) == 0)) begin
+        rst_n <= 1'b0;
+        resets++;
+        tx_in_valid <= '0;
+        rx_in_valid <= '0;
+        clear       <= 1'b0;
+        continue;
+      end
       if (clear) begin
         // A clear drops the transmit lanes taken in its cycle and the two before.
         for (int stage = 0; stage < Latency; stage++) begin
@@ -391,8 +487,9 @@ module tb_hnt_dll_lcrc;
              rx_tlps, rx_good, clears);
     $display("checked %0d transmit and %0d receive ends, %0d and %0d beats with two ends",
              checked_tx_ends, checked_rx_ends, tx_ends_pair, rx_ends_pair);
+    $display("resets %0d, end lanes without a start after reset %0d", resets, orphans);
     if (errors == 0 && checked_tx_ends > 100 && checked_rx_ends > 100 && tx_ends_pair > 0 &&
-        rx_ends_pair > 0 && rx_good > 0 && rx_good < rx_tlps) begin
+        rx_ends_pair > 0 && rx_good > 0 && rx_good < rx_tlps && orphans > 1) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED with %0d errors", errors);
