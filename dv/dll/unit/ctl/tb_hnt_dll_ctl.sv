@@ -77,6 +77,8 @@ module tb_hnt_dll_ctl;
 
   // Observations
   int feat_form_at = -1;  // last Feature DLLP formed
+  bit feat_last_ack = 1'b0;
+  int limit_min_since_form = 0;  // smallest repetition limit in force since then
   int limit_since_form = 0;  // largest repetition limit in force since then
   int feature_entry = -1;
   int ack_due_at = -1;  // cycle from which a Feature DLLP with Feature Ack is owed
@@ -207,14 +209,24 @@ module tb_hnt_dll_ctl;
       if (feat_body[15] != ack_expect) begin
         fail($sformatf("Feature Ack %0b, expected %0b", feat_body[15], ack_expect));
       end
+      // Requests come on entry, from the repetition timer and once for the
+      // Feature Ack change, so two DLLPs without an Ack change are a
+      // repetition interval apart, less the wait of the first for the mux
+      if (feat_form_at >= 0 && feat_body[15] == feat_last_ack
+          && cyc - feat_form_at < limit_min_since_form - 4) begin
+        fail($sformatf("Feature DLLP repeated after only %0d cycles", cyc - feat_form_at));
+      end
+      feat_last_ack = feat_body[15];
       if (feat_body[15]) ack_due_at = -1;
       if (feat_form_at >= 0 && cyc - feat_form_at > limit_since_form + 4) begin
         fail($sformatf("Feature DLLP repeated after %0d cycles", cyc - feat_form_at));
       end
-      feat_form_at     = cyc;
-      limit_since_form = m_cfg.initfc_limit;
+      feat_form_at         = cyc;
+      limit_since_form     = m_cfg.initfc_limit;
+      limit_min_since_form = m_cfg.initfc_limit;
     end
     if (m_cfg.initfc_limit > limit_since_form) limit_since_form = m_cfg.initfc_limit;
+    if (m_cfg.initfc_limit < limit_min_since_form) limit_min_since_form = m_cfg.initfc_limit;
     if (m_state == DlFeature && feat_form_at < feature_entry && cyc - feature_entry > 2) begin
       fail("no Feature DLLP on entry to DL_Feature");
     end

@@ -371,6 +371,13 @@ module tb_hnt_dll_fc;
     hist_valid[now] = !link_reset;
     hist_alloc[now] = fc_alloc;
 
+    // Link state cleared: no limit and no InitFC progress once the link has
+    // been down for a cycle
+    if (state == DlInactive && state_prev == DlInactive) begin
+      if (fc_limit != '0) fail("fc_limit not cleared while the link is down");
+      if (fi1_done) fail("fi1_done while the link is down");
+    end
+
     // Protocol error one cycle after the DLLP
     if (hist_valid[prev] && (err_fc_protocol != hist_err[prev])) begin
       fail($sformatf("err_fc_protocol %0b, expected %0b", err_fc_protocol, hist_err[prev]));
