@@ -514,7 +514,7 @@ module hnt_dll_fc
   logic                                    out_valid_q;
   logic           [DllDwW-1:0]             out_body_q;
   logic                                    out_urgent_q;
-  logic           [       1:0]             held_type_q;
+  logic           [ Types-1:0]             held_type_q;  // one-hot
   logic                                    replace;
   logic                                    load;
   logic                                    load_init;
@@ -633,7 +633,7 @@ module hnt_dll_fc
       // Values sent, and changes and requirements still owed. A DLLP formed
       // now carries every change read so far.
       for (int unsigned t = 0; t < Types; t++) begin
-        if (fc_dllp_taken_i && (held_type_q == 2'(t))) begin
+        if (fc_dllp_taken_i && held_type_q[t]) begin
           wire_hdr_q[t]  <= {out_body_q[13:8], out_body_q[23:22]};
           wire_data_q[t] <= {out_body_q[19:16], out_body_q[31:24]};
         end
@@ -641,7 +641,7 @@ module hnt_dll_fc
           sent_hdr_q[t]  <= alloc_hdr[t];
           sent_data_q[t] <= alloc_data[t];
           changed_q[t]   <= 1'b0;
-        end else if (replace && (held_type_q == 2'(t))) begin
+        end else if (replace && held_type_q[t]) begin
           sent_hdr_q[t]  <= wire_hdr_q[t];
           sent_data_q[t] <= wire_data_q[t];
           changed_q[t]   <= 1'b1;
@@ -684,7 +684,7 @@ module hnt_dll_fc
         out_urgent_q <= load_init || ((load_type & required_now) != '0);
       end else if (fc_dllp_taken_i) begin
         out_valid_q <= 1'b0;
-      end else if (required_now[held_type_q]) begin
+      end else if ((required_now & held_type_q) != '0) begin
         out_urgent_q <= 1'b1;
       end
     end
@@ -693,7 +693,7 @@ module hnt_dll_fc
   always_ff @(posedge clk) begin
     if (load_init || load_upd) begin
       out_body_q  <= body_d;
-      held_type_q <= body_d[5:4];
+      held_type_q <= load_type;
     end
   end
 
