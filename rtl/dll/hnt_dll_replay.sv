@@ -179,18 +179,46 @@ module hnt_dll_replay
   assign queue_pop    = src_replay_q ? out_take_i : '0;
 
   // FIRST TRANSMISSION
-  // A new lane goes to the ring when the mux takes it, and the record of a
-  // TLP (the ring lane after its end) is written when its end is taken.
+  // A new lane goes to the ring when the mux takes it. The takes are
+  // registered, and one cycle later the record of each TLP whose end was
+  // taken (the ring lane after that end) is written and NEWEST moves, which
+  // keeps the sequence adders and the table's write decode off the take
+  // path. ACKD_SEQ reaches a new TLP at the earliest two cycles after that,
+  // so its record is always written before it is read.
   logic         [DllLanes-1:0]               ring_wr;
-  logic         [DllLanes-1:0]               end_taken;
+  logic         [    PtrW-1:0]               wr_ptr_next;
+  logic         [DllLanes-1:0]               taken_q;
+  logic         [DllLanes-1:0]               taken_start_q;
+  logic         [DllLanes-1:0]               taken_end_q;
+  logic         [    PtrW-1:0]               taken_ptr_q;
+  hnt_dll_seq_t                              taken_seq_q;  // sequence number in slot 0
   logic         [DllLanes-1:0]               record_we;
   logic         [DllLanes-1:0][RecordAw-1:0] record_waddr;
   logic         [DllLanes-1:0][    PtrW-1:0] record_wdata;
-  logic         [    PtrW-1:0]               wr_ptr_next;
   hnt_dll_seq_t                              sent_seq_next;
   hnt_dll_seq_t                              started_seq_next;
 
-  assign ring_wr = new_pop;
+  assign ring_wr     = new_pop;
+  assign wr_ptr_next = wr_ptr_q + PtrW'(ring_wr[0]) + PtrW'(ring_wr[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else if (link_reset_i) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= ring_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      taken_start_q[slot] <= new_head[slot].sop;
+      taken_end_q[slot]   <= new_head[slot].eop;
+    end
+    taken_ptr_q <= wr_ptr_q;
+    taken_seq_q <= new_head[0].seq;
+  end
 
   always_comb begin
     hnt_dll_seq_t seq;
@@ -200,48 +228,23 @@ module hnt_dll_replay
     record_we    = '0;
     record_waddr = '0;
     record_wdata = '0;
-    end_taken    = '0;
     for (int slot = 0; slot < DllLanes; slot++) begin
-      end_taken[slot] = ring_wr[slot] && new_head[slot].eop;
-      if (end_taken[slot]) begin
+      if (taken_q[slot] && taken_end_q[slot]) begin
         seq                = seq + 1'b1;
         bank               = seq[0];
         record_we[bank]    = 1'b1;
         record_waddr[bank] = seq[RecordAw:1];
-        record_wdata[bank] = wr_ptr_q + PtrW'(slot) + 1'b1;
+        record_wdata[bank] = taken_ptr_q + PtrW'(slot) + 1'b1;
       end
     end
     sent_seq_next = seq;
-    wr_ptr_next = wr_ptr_q + PtrW'(ring_wr[0]) + PtrW'(ring_wr[1]);
-    started_seq_next = started_seq_q + SeqW'(ring_wr[0] && new_head[0].sop) +
-        SeqW'(ring_wr[1] && new_head[1].sop);
+    started_seq_next = started_seq_q + SeqW'(taken_q[0] && taken_start_q[0]) +
+        SeqW'(taken_q[1] && taken_start_q[1]);
   end
 
   // RECORDS
-  // The record write is registered to keep the table's write decode off the
-  // take path. ACKD_SEQ reaches a new TLP at the earliest two cycles after
-  // its end is taken, and its record is read one cycle later still, so the
-  // read never misses the write.
-  logic [DllLanes-1:0][    PtrW-1:0] record_rdata;
-  logic                              read_bank_q;
-  logic [DllLanes-1:0]               record_we_q;
-  logic [DllLanes-1:0][RecordAw-1:0] record_waddr_q;
-  logic [DllLanes-1:0][    PtrW-1:0] record_wdata_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_we_q <= '0;
-    end else if (link_reset_i) begin
-      record_we_q <= '0;
-    end else begin
-      record_we_q <= record_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    record_waddr_q <= record_waddr;
-    record_wdata_q <= record_wdata;
-  end
+  logic [DllLanes-1:0][PtrW-1:0] record_rdata;
+  logic                          read_bank_q;
 
   for (genvar bank = 0; bank < DllLanes; bank++) begin : g_record
     hnt_ram_1r1w #(
@@ -249,9 +252,9 @@ module hnt_dll_replay
         .Width(PtrW)
     ) u_record (
         .clk    (clk),
-        .we_i   (record_we_q[bank]),
-        .waddr_i(record_waddr_q[bank]),
-        .wdata_i(record_wdata_q[bank]),
+        .we_i   (record_we[bank]),
+        .waddr_i(record_waddr[bank]),
+        .wdata_i(record_wdata[bank]),
         .re_i   (lookup_q && ackd_seq[0] == bank[0]),
         .raddr_i(ackd_seq[RecordAw:1]),
         .rdata_o(record_rdata[bank])
@@ -365,13 +368,16 @@ module hnt_dll_replay
   logic [       1:0] replay_num_q;
   logic [       1:0] replay_num_base;
   logic              replay_counts;
+  logic              nothing_left;
   logic              rollover;
 
   assign unacked = sent_seq_q != ackd_seq;
-  assign expiry  = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
+  assign expiry = unacked && state_q != RpWait && !phy_recovery_i && timer_q >= cfg_i.replay_limit;
   // A Nak or an expiry that leaves nothing unacknowledged starts no replay.
-  // A TLP still open on the port counts as unacknowledged.
-  assign trigger = (nak_valid || expiry) && !all_acked;
+  // A TLP still open on the port counts as unacknowledged, also one whose
+  // start was taken in the last cycle and is not yet counted.
+  assign nothing_left = all_acked && (taken_q & taken_start_q) == '0;
+  assign trigger = (nak_valid || expiry) && !nothing_left;
 
   // No TLP may start while a Nak is on its way through the Ack/Nak stages or
   // the timer expires, so the replay follows the TLP in progress when the
@@ -399,7 +405,7 @@ module hnt_dll_replay
   // progress, and an expiry counts after the slots. A trigger that finds a
   // replay already pending joins it and is not counted again, unless it made
   // progress first.
-  assign replay_counts = (nak_counted || (expiry && !all_acked)) &&
+  assign replay_counts = (nak_counted || (expiry && !nothing_left)) &&
       !(state_q == RpWait && !progress);
   assign rollover = replay_counts && replay_num_base == 2'd3;
 
@@ -629,14 +635,14 @@ module hnt_dll_replay
   open_tlp_offered_whole :
   assert property (open_q && !head[0].eop |-> offer[1]);
   new_start_in_order :
-  assert property (ring_wr[0] && new_head[0].sop |-> new_head[0].seq == SeqW'(sent_seq_q + 1'b1));
+  assert property (taken_q[0] && taken_start_q[0] |-> taken_seq_q == SeqW'(started_seq_q + 1'b1));
   reads_only_in_replay :
   assert property (rd_valid != '0 |-> ring_wr == '0);
   queue_has_room :
   assert property (queue_used <= (QueueCountW + 1)'(QueueLanes));
   record_read_after_write :
-  assert property (lookup_q && record_we_q[ackd_seq[0]] |->
-                   record_waddr_q[ackd_seq[0]] != ackd_seq[RecordAw:1]);
+  assert property (lookup_q && record_we[ackd_seq[0]] |->
+                   record_waddr[ackd_seq[0]] != ackd_seq[RecordAw:1]);
   rollover_asks_retrain :
   assert property (err_rollover_o == retrain_req_o);
 `endif
