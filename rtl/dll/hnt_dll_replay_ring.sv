@@ -48,11 +48,11 @@ module hnt_dll_replay_ring
     end
   end
 
+  // The lanes load every cycle, so the take reaches only the valid bits and
+  // not the enables of some 570 flops.
   always_ff @(posedge clk) begin
-    if (wr_valid_i != '0) begin
-      wr_ptr_q  <= wr_ptr_i;
-      wr_lane_q <= wr_lane_i;
-    end
+    wr_ptr_q  <= wr_ptr_i;
+    wr_lane_q <= wr_lane_i;
   end
 
   assign wr_busy_o = wr_valid_q != '0;
