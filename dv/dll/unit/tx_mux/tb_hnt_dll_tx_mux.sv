@@ -254,15 +254,6 @@ module tb_hnt_dll_tx_mux;
     return choice;
   endfunction
 
-  function automatic bit long_start_offered();
-    for (int slot = 0; slot < DllLanes; slot++) begin
-      if (tlp_valid[slot] && tlp_lane[slot].sop && int'(tlp_lane[slot].len_dw) / 16 + fc_age >= 40) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   // CHECKED BEAT
   // What the beat register must hold after a load, built from the reference
   // choice and the inputs of the load cycle.
@@ -353,6 +344,15 @@ module tb_hnt_dll_tx_mux;
   int                   fc_early_count;
   bit                   held;
   logic  [DllDataW-1:0] held_data;
+
+  function automatic bit long_start_offered();
+    for (int slot = 0; slot < DllLanes; slot++) begin
+      if (tlp_valid[slot] && tlp_lane[slot].sop && int'(tlp_lane[slot].len_dw) / 16 + fc_age >= 40) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   task automatic step();
     choice_t                choice;
