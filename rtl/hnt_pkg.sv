@@ -372,4 +372,37 @@ package hnt_pkg;
     return 14'd128 << size;
   endfunction
 
+  // LOWEST TWO SET BITS
+  // Narrower callers pad with zeros and keep the low index bits.
+  localparam int unsigned PickW = 16;
+  localparam int unsigned PickIdxW = $clog2(PickW);
+
+  typedef struct packed {
+    logic                any;
+    logic [PickIdxW-1:0] first;
+    logic                two;
+    logic [PickIdxW-1:0] second;
+  } lowest_two_t;
+
+  function automatic lowest_two_t lowest_two(logic [PickW-1:0] bits);
+    lowest_two_t result;
+    logic [PickW-1:0] rest;
+    result = '0;
+    for (int b = PickW - 1; b >= 0; b--) begin
+      if (bits[b]) begin
+        result.first = PickIdxW'(b);
+      end
+    end
+    rest = bits;
+    rest[result.first] = 1'b0;
+    for (int b = PickW - 1; b >= 0; b--) begin
+      if (rest[b]) begin
+        result.second = PickIdxW'(b);
+      end
+    end
+    result.any = |bits;
+    result.two = |rest;
+    return result;
+  endfunction
+
 endpackage

@@ -129,25 +129,49 @@ module hnt_cpl_check
     return result;
   endfunction
 
-  logic  [Lanes-1:0]             upd_valid_c;
-  tag_t  [Lanes-1:0]             upd_tag_c;
-  logic  [Lanes-1:0]             upd_commit_c;
-  logic  [Lanes-1:0]             upd_fail_c;
-  logic  [Lanes-1:0]             upd_quar_c;
-  logic  [Lanes-1:0][  RemW-1:0] upd_rem_c;
-  logic  [Lanes-1:0][   NaW-1:0] upd_na_c;
-  logic  [Lanes-1:0][CountW-1:0] upd_count_c;
-  logic  [Lanes-1:0]             upd_ro_c;
-  look_t [Lanes-1:0]             look_c;
-  look_t [Lanes-1:0]             look_q;
-  lane_t [Lanes-1:0]             lane_q;
-  beat_t                         data_q;
+  logic        [  Lanes-1:0]             upd_valid_c;
+  tag_t        [  Lanes-1:0]             upd_tag_c;
+  logic        [  Lanes-1:0]             upd_commit_c;
+  logic        [  Lanes-1:0]             upd_fail_c;
+  logic        [  Lanes-1:0]             upd_quar_c;
+  logic        [  Lanes-1:0][  RemW-1:0] upd_rem_c;
+  logic        [  Lanes-1:0][   NaW-1:0] upd_na_c;
+  logic        [  Lanes-1:0][CountW-1:0] upd_count_c;
+  logic        [  Lanes-1:0]             upd_ro_c;
+  look_t       [  Lanes-1:0]             look_c;
+  look_t       [  Lanes-1:0]             look_q;
+  lane_t       [  Lanes-1:0]             lane_q;
+  beat_t                                 data_q;
+
+  // PORT REGISTERS
+  // The segment stream is registered where it enters, because the tag lookup
+  // and the header arithmetic do not fit behind the port's input budget. The
+  // posted count moves with it, so the stamp still counts the posted requests
+  // up to the end beat.
+  logic                                  in_beat_valid_q;
+  beat_t                                 in_data_q;
+  hnt_rx_seg_t [  Lanes-1:0]             in_seg_q;
+  logic        [PStampW-1:0]             in_rcv_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_beat_valid_q <= 1'b0;
+    end else begin
+      in_beat_valid_q <= seg_beat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_data_q      <= seg_data_i;
+    in_seg_q       <= seg_i;
+    in_rcv_count_q <= p_rcv_count_i;
+  end
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       tag_t  tag;
       look_t raw;
-      tag = seg_i[lane].hdr.tag;
+      tag = in_seg_q[lane].hdr.tag;
       raw.live = live_i[tag];
       raw.sent = sent_i[tag];
       raw.done = done_i[tag];
@@ -216,23 +240,23 @@ module hnt_cpl_check
       lane_q <= '0;
     end else begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        lane_q[lane].valid <= seg_beat_valid_i && seg_i[lane].valid &&
-                              seg_i[lane].route == RouteCpl;
-        lane_q[lane].sop <= seg_i[lane].sop;
-        lane_q[lane].eop <= seg_i[lane].eop;
-        lane_q[lane].pay_first <= seg_i[lane].pay_first;
-        lane_q[lane].pay_cnt <= seg_i[lane].pay_cnt;
-        lane_q[lane].nullified <= seg_i[lane].nullified;
-        lane_q[lane].malformed <= seg_i[lane].malformed;
-        lane_q[lane].hdr <= seg_i[lane].hdr;
-        lane_q[lane].pre <= header_math(seg_i[lane].hdr, rid_i[seg_i[lane].hdr.tag]);
+        lane_q[lane].valid <= in_beat_valid_q && in_seg_q[lane].valid &&
+                              in_seg_q[lane].route == RouteCpl;
+        lane_q[lane].sop <= in_seg_q[lane].sop;
+        lane_q[lane].eop <= in_seg_q[lane].eop;
+        lane_q[lane].pay_first <= in_seg_q[lane].pay_first;
+        lane_q[lane].pay_cnt <= in_seg_q[lane].pay_cnt;
+        lane_q[lane].nullified <= in_seg_q[lane].nullified;
+        lane_q[lane].malformed <= in_seg_q[lane].malformed;
+        lane_q[lane].hdr <= in_seg_q[lane].hdr;
+        lane_q[lane].pre <= header_math(in_seg_q[lane].hdr, rid_i[in_seg_q[lane].hdr.tag]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     look_q <= look_c;
-    data_q <= seg_data_i;
+    data_q <= in_data_q;
   end
 
   // CHECKS
@@ -367,7 +391,7 @@ module hnt_cpl_check
     upd_na_o     <= upd_na_c;
     upd_count_o  <= upd_count_c;
     upd_ro_o     <= upd_ro_c;
-    stamp_o      <= p_rcv_count_i;
+    stamp_o      <= in_rcv_count_q;
   end
 
   // OPEN COMPLETION

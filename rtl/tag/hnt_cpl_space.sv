@@ -1,11 +1,12 @@
 // Log lines reserved per tag at the grant and released at delivery, and the bank rule.
 module hnt_cpl_space
   import hnt_pkg::*;
+  import hnt_cpl_pkg::*;
 #(
     parameter  int unsigned CountW   = 7,
     parameter  int unsigned NumLines = 512,
-    localparam int unsigned Banks    = 8,
-    localparam int unsigned BankAw   = 6
+    localparam int unsigned Banks    = CplBanks,
+    localparam int unsigned BankAw   = CplBankAw
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,8 +30,8 @@ module hnt_cpl_space
   localparam int unsigned FreeW = $clog2(NumLines + 1);
   localparam int unsigned SpanSumW = DmaLenW + 1;
   localparam int unsigned CountBW = BankAw + 1;
-  localparam int unsigned BankW = $clog2(Banks);
-  localparam int unsigned RankW = BankW + 1;
+  localparam int unsigned BankW = CplBankW;
+  localparam int unsigned RankW = CplRankW;
   localparam int unsigned Top = 3;  // drain width less one
   localparam int unsigned SumW = FreeW + 3;  // bounds up to 4 * NumLines
   localparam int unsigned BudW = SumW + 1;  // signed
@@ -67,16 +68,16 @@ module hnt_cpl_space
   // all.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q    <= FreeW'(NumLines);
-      granted_q <= '0;
+      free_q     <= FreeW'(NumLines);
+      granted_q  <= '0;
       released_q <= '0;
     end else if (fn_reset_i) begin
-      free_q    <= FreeW'(NumLines);
-      granted_q <= '0;
+      free_q     <= FreeW'(NumLines);
+      granted_q  <= '0;
       released_q <= '0;
     end else begin
-      free_q    <= unreserved + (free_i ? FreeW'(free_chunks_i) : '0);
-      granted_q <= granted;
+      free_q     <= unreserved + FreeW'(released);
+      granted_q  <= granted;
       released_q <= released;
     end
   end
@@ -120,18 +121,15 @@ module hnt_cpl_space
   logic signed [ BudW-1:0]              budget_q;
   logic signed [ BudW-1:0]              limit;
 
-  // Stage 1: the three fullest banks
+  // Stage 1: the three fullest banks, equal counts ranked by bank number
   always_comb begin
+    logic [Banks-1:0][BankW-1:0] number;
     total = '0;
     for (int b = 0; b < Banks; b++) begin
-      total        = total + SumW'(bank_free_i[b]);
-      bank_rank[b] = '0;
-      for (int c = 0; c < Banks; c++) begin
-        if (bank_free_i[c] > bank_free_i[b] || (bank_free_i[c] == bank_free_i[b] && c < b)) begin
-          bank_rank[b] = bank_rank[b] + 1'b1;
-        end
-      end
+      total     = total + SumW'(bank_free_i[b]);
+      number[b] = BankW'(b);
     end
+    bank_rank = rank_banks(bank_free_i, '1, '0, number);
     for (int j = 0; j < Top; j++) begin
       top[j] = '0;
       for (int b = 0; b < Banks; b++) begin

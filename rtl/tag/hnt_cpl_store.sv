@@ -1,13 +1,14 @@
 // Line write buffer, free-line lists per bank and the line chain of each tag.
 module hnt_cpl_store
   import hnt_pkg::*;
+  import hnt_cpl_pkg::*;
 #(
     parameter  int unsigned CountW   = 7,
     parameter  int unsigned BufDepth = 16,
     parameter  int unsigned DrainMax = 4,
-    localparam int unsigned Banks    = 8,
-    localparam int unsigned BankW    = $clog2(Banks),
-    localparam int unsigned BankAw   = 6,
+    localparam int unsigned Banks    = CplBanks,
+    localparam int unsigned BankW    = CplBankW,
+    localparam int unsigned BankAw   = CplBankAw,
     localparam int unsigned LineAw   = BankAw + BankW,
     localparam int unsigned NumLines = 1 << LineAw
 ) (
@@ -113,32 +114,13 @@ module hnt_cpl_store
   // FREE LINES
   // Each bank keeps a bitmap of its free lines and a registered pick, so one
   // line per bank can be taken every cycle.
-  function automatic logic [2*InGroupW+1:0] lowest_two8(logic [GroupW-1:0] bits);
-    logic [InGroupW-1:0] first;
-    logic [InGroupW-1:0] second;
-    logic [  GroupW-1:0] rest;
-    first  = '0;
-    second = '0;
-    for (int b = GroupW - 1; b >= 0; b--) begin
-      if (bits[b]) begin
-        first = InGroupW'(b);
-      end
-    end
-    rest        = bits;
-    rest[first] = 1'b0;
-    for (int b = GroupW - 1; b >= 0; b--) begin
-      if (rest[b]) begin
-        second = InGroupW'(b);
-      end
-    end
-    return {|bits, first, |rest, second};
-  endfunction
-
   logic [ Banks-1:0][(1<<BankAw)-1:0] free_q;
   logic [ Banks-1:0][     BankAw-1:0] pick_q;
   logic [ Banks-1:0]                  pick_valid_q;
-  logic [ Banks-1:0][       BankAw:0] count_q;  // free lines as the pick sees them
+  logic [ Banks-1:0][       BankAw:0] count_q;  // as count, before the last takes
+  logic [ Banks-1:0][       BankAw:0] count;  // free lines as the pick sees them
   logic [ Banks-1:0]                  take;
+  logic [ Banks-1:0]                  take_q;
   logic                               rd_free_q;  // lines read go back a cycle later
   logic [LineAw-1:0]                  rd_free_line_q;
   logic                               rd_count_q;  // and are counted a cycle after that
@@ -174,11 +156,20 @@ module hnt_cpl_store
     logic [    BankAw:0]               second_free;
 
     always_comb begin
+      lowest_two_t in_group;
+      lowest_two_t of_groups;
       for (int g = 0; g < Groups; g++) begin
-        {group_any[g], group_first[g], group_two[g], group_second[g]} =
-            lowest_two8(free_q[b][g*GroupW+:GroupW]);
+        in_group        = lowest_two(PickW'(free_q[b][g*GroupW+:GroupW]));
+        group_any[g]    = in_group.any;
+        group_first[g]  = InGroupW'(in_group.first);
+        group_two[g]    = in_group.two;
+        group_second[g] = InGroupW'(in_group.second);
       end
-      {first_any, first_group, second_any, second_group} = lowest_two8(group_any);
+      of_groups    = lowest_two(PickW'(group_any));
+      first_any    = of_groups.any;
+      first_group  = GroupIdxW'(of_groups.first);
+      second_any   = of_groups.two;
+      second_group = GroupIdxW'(of_groups.second);
       first_free = {first_any, GroupIdxW'(first_group), group_first[first_group]};
       if (group_two[first_group]) begin
         second_free = {1'b1, GroupIdxW'(first_group), group_second[first_group]};
@@ -188,7 +179,11 @@ module hnt_cpl_store
     end
 
     // The count follows the pick, which sees a line freed to the bitmap a
-    // cycle after it lands there
+    // cycle after it lands there. The register takes the drain's takes a
+    // cycle late, which keeps the drain choice off its adder, and the count
+    // that the ranking and the bank rule read takes them off again.
+    assign count[b] = count_q[b] - (BankAw + 1)'(take_q[b]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         free_q[b]       <= '1;
@@ -201,8 +196,7 @@ module hnt_cpl_store
         pick_valid_q[b] <= 1'b1;
         count_q[b]      <= (BankAw + 1)'(1 << BankAw);
       end else begin
-        count_q[b] <= count_q[b] - (BankAw + 1)'(take[b]) +
-            (BankAw + 1)'(rd_count_q && rd_count_bank_q == BankW'(b));
+        count_q[b] <= count[b] + (BankAw + 1)'(rd_count_q && rd_count_bank_q == BankW'(b));
         if (take[b]) begin
           free_q[b][pick_q[b]] <= 1'b0;
         end
@@ -220,7 +214,7 @@ module hnt_cpl_store
     end
   end
 
-  assign bank_free_o = count_q;
+  assign bank_free_o = count;
 
   // DRAIN
   // Up to DrainMax final lines leave in buffer order each cycle. A line of a
@@ -230,7 +224,7 @@ module hnt_cpl_store
   // on that choice. Among equal counts a bank that the reader leaves alone in
   // the next cycle comes first, then the round robin. A bank that the reader
   // needs is still taken when it is among the fullest, and the read waits.
-  localparam int unsigned RankW = BankW + 1;
+  localparam int unsigned RankW = CplRankW;
   localparam int unsigned DrainIdxW = $clog2(DrainMax);
 
   logic   [   BankW-1:0]             rr_q;
@@ -251,18 +245,6 @@ module hnt_cpl_store
 
   assign ready_count = commit_q - head_q;
 
-  function automatic logic fuller(logic [BankAw:0] count_a, logic busy_a, logic [BankW-1:0] order_a,
-                                  logic [BankAw:0] count_b, logic busy_b,
-                                  logic [BankW-1:0] order_b);
-    if (count_a != count_b) begin
-      return count_a > count_b;
-    end
-    if (busy_a != busy_b) begin
-      return busy_b;
-    end
-    return order_a < order_b;
-  endfunction
-
   // Bank ranks
   always_comb begin
     navail = '0;
@@ -271,16 +253,7 @@ module hnt_cpl_store
       order[b] = BankW'(b) - rr_q;
       navail   = navail + RankW'(avail[b]);
     end
-    for (int b = 0; b < Banks; b++) begin
-      rank[b] = '0;
-      for (int c = 0; c < Banks; c++) begin
-        if (c != b && avail[c] && fuller(
-                count_q[c], rd_busy_next_i[c], order[c], count_q[b], rd_busy_next_i[b], order[b]
-            )) begin
-          rank[b] = rank[b] + 1'b1;
-        end
-      end
-    end
+    rank = rank_banks(count, avail, rd_busy_next_i, order);
   end
 
   // Lines leaving
@@ -321,13 +294,15 @@ module hnt_cpl_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_q      <= '0;
-      bank_we_o <= '0;
+      rr_q   <= '0;
+      take_q <= '0;
     end else begin
-      rr_q      <= rr_q + 1'b1;
-      bank_we_o <= take;
+      rr_q   <= rr_q + 1'b1;
+      take_q <= take;
     end
   end
+
+  assign bank_we_o = take_q;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < Banks; b++) begin
@@ -338,9 +313,8 @@ module hnt_cpl_store
 
   // LINE CHAINS
   // A cycle after the drain each kept line is chained to its tag. The lines
-  // of a tag arrive
-  // in host address order, so the n-th line chained holds the n-th 64-byte
-  // chunk of its read. The tag state is looked up at the drain. A read that
+  // of a tag arrive in host address order, so the n-th line chained holds the
+  // n-th 64-byte chunk of its read. The tag state is looked up at the drain. A read that
   // fails in between may still get the line, which is safe because the
   // reader counts a failed read's lines at least three cycles after its
   // failure shows, and the count includes such a line two cycles after the
@@ -503,10 +477,10 @@ module hnt_cpl_store
     take_rank_in_drain :
     assert property (@(posedge clk) disable iff (!rst_n) take[b] |-> 32'(rank[b]) < DrainMax);
     count_is_pick :
-    assert property (@(posedge clk) disable iff (!rst_n) (count_q[b] != '0) == pick_valid_q[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) (count[b] != '0) == pick_valid_q[b]);
     count_is_bitmap :
     assert property (@(posedge clk) disable iff (!rst_n)
-      32'(count_q[b]) + 32'(rd_count_q && rd_count_bank_q == BankW'(b)) == $countones(
+      32'(count[b]) + 32'(rd_count_q && rd_count_bank_q == BankW'(b)) == $countones(
         free_q[b]
     ));
     take_is_free :

@@ -1,3 +1,4 @@
+hnt_cpl_pkg.sv
 hnt_tag_table.sv
 hnt_cpl_check.sv
 hnt_cpl_space.sv

@@ -60,7 +60,7 @@ module hnt_tag_table
   localparam int unsigned PrescW = 33;
   localparam int unsigned TimerW = 2;
   localparam logic [TimerW-1:0] TimerLast = TimerW'(2);
-  localparam int unsigned GroupW = 16;
+  localparam int unsigned GroupW = PickW;
   localparam int unsigned Groups = NumTags / GroupW;
   localparam int unsigned GroupIdxW = $clog2(Groups);
   localparam int unsigned InGroupW = $clog2(GroupW);
@@ -110,31 +110,6 @@ module hnt_tag_table
   end
 
   // FREE POOL
-  // Lowest and second lowest set bit of 16, with a flag for each
-  function automatic logic [2*InGroupW+1:0] lowest_two16(logic [GroupW-1:0] bits);
-    logic [InGroupW-1:0] first;
-    logic [InGroupW-1:0] second;
-    logic                any;
-    logic                two;
-    logic [  GroupW-1:0] rest;
-    first  = '0;
-    second = '0;
-    for (int b = GroupW - 1; b >= 0; b--) begin
-      if (bits[b]) begin
-        first = InGroupW'(b);
-      end
-    end
-    any = |bits;
-    rest = bits;
-    rest[first] = 1'b0;
-    two = |rest;
-    for (int b = GroupW - 1; b >= 0; b--) begin
-      if (rest[b]) begin
-        second = InGroupW'(b);
-      end
-    end
-    return {any, first, two, second};
-  endfunction
 
   logic [ NumTags-1:0]               avail;
   logic [  Groups-1:0][InGroupW-1:0] group_first;
@@ -175,9 +150,9 @@ module hnt_tag_table
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
       {group_any[g], group_first[g], group_two[g], group_second[g]} =
-          lowest_two16(avail[g*GroupW+:GroupW]);
+          lowest_two(avail[g*GroupW+:GroupW]);
     end
-    {first_any, first_group, second_any, second_group} = lowest_two16(group_any);
+    {first_any, first_group, second_any, second_group} = lowest_two(group_any);
     first_free = {first_any, GroupIdxW'(first_group), group_first[first_group]};
     if (group_two[first_group]) begin
       second_free = {1'b1, GroupIdxW'(first_group), group_second[first_group]};

@@ -2105,7 +2105,7 @@ module tb_hnt_tag_cpl;
     int n;
     n = 0;
     for (int b = 0; b < 8; b++) begin
-      if (int'(dut.u_store.count_q[b]) > lines) begin
+      if (int'(dut.u_store.count[b]) > lines) begin
         n++;
       end
     end
@@ -2153,7 +2153,7 @@ module tb_hnt_tag_cpl;
     end
     wait_cycles(10);
     for (int b = 0; b < 8; b++) begin
-      $display("bank %0d: %0d free lines after stream 0", b, dut.u_store.count_q[b]);
+      $display("bank %0d: %0d free lines after stream 0", b, dut.u_store.count[b]);
     end
     if (banks_above(2) != 2) begin
       $error("free lines not gathered into two banks (%0d banks above two lines)", banks_above(2));
