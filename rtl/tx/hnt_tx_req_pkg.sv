@@ -17,6 +17,54 @@ package hnt_tx_req_pkg;
   localparam int unsigned MaxMps = 512;
   localparam int unsigned MaxMrrs = 4096;
 
+  // REQUEST QUEUES
+  localparam int unsigned ReqDepth = 2;  // requests queued ahead of each engine
+  localparam int unsigned ReqCountW = $clog2(ReqDepth + 1);
+
+  // NEXT PAGE
+  // A page is kept beside both of its halves plus one, so the step to the next
+  // page is a carry select and neither half is a 52-bit chain.
+  localparam int unsigned PageLoW = PageW / 2;
+  localparam int unsigned PageHiW = PageW - PageLoW;
+
+  typedef struct packed {
+    logic [PageLoW:0]   lo;  // low half plus one, with its carry
+    logic [PageHiW-1:0] hi;
+  } page_inc_t;
+
+  function automatic page_inc_t page_halves_inc(logic [PageW-1:0] page);
+    page_inc_t inc;
+    inc.lo = (PageLoW + 1)'(page[PageLoW-1:0]) + 1'b1;
+    inc.hi = page[PageW-1:PageLoW] + 1'b1;
+    return inc;
+  endfunction
+
+  function automatic logic [PageW-1:0] next_page(logic [PageHiW-1:0] page_hi, page_inc_t inc);
+    return {inc.lo[PageLoW] ? inc.hi : page_hi, inc.lo[PageLoW-1:0]};
+  endfunction
+
+  // BUS MASTER ENABLE KILL
+  // Every request accepted before or while bme was low is aborted, also when
+  // it leaves the queue only after bme is set again. While bme is low the
+  // count of requests to kill follows the queue's fill level, and each
+  // request leaving the queue takes one.
+  function automatic logic [ReqCountW-1:0] kill_left_next(logic bme, logic [ReqCountW-1:0] left,
+                                                          logic [ReqCountW-1:0] queued,
+                                                          logic accepted, logic leaving);
+    if (!bme) begin
+      return queued + ReqCountW'(accepted) - ReqCountW'(leaving);
+    end
+    if (leaving && left != '0) begin
+      return left - 1'b1;
+    end
+    return left;
+  endfunction
+
+  // A request leaving the queue is killed while bme is low or kills are left
+  function automatic logic kill_on_leave(logic bme, logic [ReqCountW-1:0] left);
+    return !bme || left != '0;
+  endfunction
+
   // WRITE ENGINE
   typedef struct packed {
     size_e mps;

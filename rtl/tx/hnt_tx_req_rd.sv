@@ -40,9 +40,6 @@ module hnt_tx_req_rd
     output logic                        idle_o
 );
 
-  localparam int unsigned ReqDepth = 2;
-  localparam int unsigned PageLoW = PageW / 2;
-  localparam int unsigned PageHiW = PageW - PageLoW;
   localparam int unsigned TagByte = 6;
 
   typedef struct packed {
@@ -86,12 +83,12 @@ module hnt_tx_req_rd
 
   // REQUEST QUEUE
   // A write data beat taken in the same cycle counts as taken before the read.
-  logic      [$clog2(ReqDepth+1)-1:0] req_count;
-  rd_entry_t                          req_in;
-  rd_entry_t                          req_head;
-  logic                               req_in_ready;
-  logic                               req_out_valid;
-  logic                               req_pop;
+  logic      [ReqCountW-1:0] req_count;
+  rd_entry_t                 req_in;
+  rd_entry_t                 req_head;
+  logic                      req_in_ready;
+  logic                      req_out_valid;
+  logic                      req_pop;
 
   assign req_in.req       = req_i;
   assign req_in.data_mark = data_count_i + BeatCntW'(data_fire_i);
@@ -118,8 +115,7 @@ module hnt_tx_req_rd
   // dropped and formed again at any time before the grant.
   logic                        r_valid_q;
   logic         [   PageW-1:0] r_page_q;
-  logic         [   PageLoW:0] r_page_lo_inc_q;  // low half plus one, with its carry
-  logic         [ PageHiW-1:0] r_page_hi_inc_q;
+  page_inc_t                   r_page_inc_q;
   logic         [   PageW-1:0] head_page;
   logic         [   PageW-1:0] page_inc;
   logic         [    OffW-1:0] r_off_q;
@@ -175,30 +171,19 @@ module hnt_tx_req_rd
   assign off_sum = (OffW + 1)'(r_off_q) + (OffW + 1)'(rb_chunk_q);
 
   // NEXT PAGE
-  // The page increment is split into two halves with a carry select, so neither half is a
-  // 52-bit chain.
   assign head_page = req_head.req.addr[AddrW-1:OffW];
-  assign page_inc = {
-    r_page_lo_inc_q[PageLoW] ? r_page_hi_inc_q : r_page_q[PageW-1:PageLoW],
-    r_page_lo_inc_q[PageLoW-1:0]
-  };
+  assign page_inc = next_page(r_page_q[PageW-1:PageLoW], r_page_inc_q);
 
   // BUS MASTER ENABLE KILL
-  // Every read accepted before or while bme was low is aborted, also when it reaches the split
-  // only after bme is set again. While bme is low the count of reads to kill follows the
-  // queue's fill level, and each pop takes one.
-  logic [$clog2(ReqDepth+1)-1:0] kill_left_q;
+  logic [ReqCountW-1:0] kill_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kill_left_q <= '0;
     end else if (clear_i) begin
       kill_left_q <= '0;
-    end else if (!cfg_q.bme) begin
-      kill_left_q <= req_count + ($clog2(ReqDepth + 1))'(req_fire) -
-          ($clog2(ReqDepth + 1))'(req_pop);
-    end else if (req_pop && kill_left_q != '0) begin
-      kill_left_q <= kill_left_q - 1'b1;
+    end else begin
+      kill_left_q <= kill_left_next(cfg_q.bme, kill_left_q, req_count, req_fire, req_pop);
     end
   end
 
@@ -215,7 +200,7 @@ module hnt_tx_req_rd
       if (req_pop) begin
         r_valid_q   <= 1'b1;
         r_ordered_q <= 1'b0;
-        r_abort_q   <= !cfg_q.bme || (kill_left_q != '0);
+        r_abort_q   <= kill_on_leave(cfg_q.bme, kill_left_q);
       end else if (tag_fire && rb_last_q) begin
         r_valid_q <= 1'b0;
       end
@@ -230,25 +215,23 @@ module hnt_tx_req_rd
 
   always_ff @(posedge clk) begin
     if (req_pop) begin
-      r_page_q        <= head_page;
-      r_page_lo_inc_q <= (PageLoW + 1)'(head_page[PageLoW-1:0]) + 1'b1;
-      r_page_hi_inc_q <= head_page[PageW-1:PageLoW] + 1'b1;
-      r_off_q         <= req_head.req.addr[OffW-1:0];
-      r_rem_q         <= req_head.req.len;
-      r_first_q       <= 1'b1;
-      r_mark_q        <= req_head.data_mark;
-      r_stream_q      <= req_head.req.stream;
-      r_id_q          <= req_head.req.id;
-      r_ro_q          <= req_head.req.ro;
-      r_ns_q          <= req_head.req.ns;
+      r_page_q     <= head_page;
+      r_page_inc_q <= page_halves_inc(head_page);
+      r_off_q      <= req_head.req.addr[OffW-1:0];
+      r_rem_q      <= req_head.req.len;
+      r_first_q    <= 1'b1;
+      r_mark_q     <= req_head.data_mark;
+      r_stream_q   <= req_head.req.stream;
+      r_id_q       <= req_head.req.id;
+      r_ro_q       <= req_head.req.ro;
+      r_ns_q       <= req_head.req.ns;
     end else if (tag_fire) begin
       r_off_q   <= off_sum[OffW-1:0];
       r_rem_q   <= r_rem_q - rb_chunk_q;
       r_first_q <= 1'b0;
       if (off_sum[OffW]) begin
-        r_page_q        <= page_inc;
-        r_page_lo_inc_q <= (PageLoW + 1)'(page_inc[PageLoW-1:0]) + 1'b1;
-        r_page_hi_inc_q <= page_inc[PageW-1:PageLoW] + 1'b1;
+        r_page_q     <= page_inc;
+        r_page_inc_q <= page_halves_inc(page_inc);
       end
     end
   end

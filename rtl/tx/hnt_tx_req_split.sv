@@ -29,19 +29,16 @@ module hnt_tx_req_split
     output logic                       abort_only_o
 );
 
-  localparam int unsigned ReqDepth = 2;
   localparam int unsigned Hdr3Bytes = 12;
   localparam int unsigned Hdr4Bytes = 16;
-  localparam int unsigned PageLoW = PageW / 2;
-  localparam int unsigned PageHiW = PageW - PageLoW;
 
   // REQUEST QUEUE
-  logic        [$clog2(ReqDepth+1)-1:0] req_count;
-  logic                                 req_in_ready;
-  logic                                 req_out_valid;
-  logic                                 req_pop;
-  logic                                 req_fire;
-  dma_wr_req_t                          req_head;
+  logic        [ReqCountW-1:0] req_count;
+  logic                        req_in_ready;
+  logic                        req_out_valid;
+  logic                        req_pop;
+  logic                        req_fire;
+  dma_wr_req_t                 req_head;
 
   assign req_ready_o = req_in_ready && !clear_i;
   assign req_fire    = req_valid_i && req_ready_o;
@@ -63,37 +60,36 @@ module hnt_tx_req_split
   );
 
   // SPLIT STATE
-  logic                s_valid_q;
-  logic [   PageW-1:0] s_page_q;
-  logic [   PageLoW:0] s_page_lo_inc_q;  // low half plus one, with its carry
-  logic [ PageHiW-1:0] s_page_hi_inc_q;
-  logic                s_cross_q;  // page step still to apply
-  logic [    OffW-1:0] s_off_q;
-  logic [ DmaLenW-1:0] s_rem_q;
-  logic [ DmaLenW-1:0] s_pos_q;  // request bytes already split
-  logic [ReqBeatW-1:0] s_beats_q;
-  logic                s_first_q;
-  logic [    RotW-1:0] s_start_q;
-  logic [BeatCntW-1:0] s_base_q;
-  logic [  DmaIdW-1:0] s_id_q;
-  logic                s_ro_q;
-  logic                s_ns_q;
-  logic [BeatCntW-1:0] run_base_q;
+  logic                     s_valid_q;
+  logic      [   PageW-1:0] s_page_q;
+  page_inc_t                s_page_inc_q;
+  logic                     s_cross_q;  // page step still to apply
+  logic      [    OffW-1:0] s_off_q;
+  logic      [ DmaLenW-1:0] s_rem_q;
+  logic      [ DmaLenW-1:0] s_pos_q;  // request bytes already split
+  logic      [ReqBeatW-1:0] s_beats_q;
+  logic                     s_first_q;
+  logic      [    RotW-1:0] s_start_q;
+  logic      [BeatCntW-1:0] s_base_q;
+  logic      [  DmaIdW-1:0] s_id_q;
+  logic                     s_ro_q;
+  logic                     s_ns_q;
+  logic      [BeatCntW-1:0] run_base_q;
 
-  logic [  ChunkW-1:0] size;
-  logic [  ChunkW-1:0] to_bound;
-  logic                fits;
-  logic [  ChunkW-1:0] chunk;
-  logic                s_abort;
-  logic                s_killed_q;
-  logic                s_end;
-  logic [      OffW:0] off_sum;
-  logic                a_load;
-  logic                a_free;
-  logic                s_load;
-  logic [   DmaLenW:0] head_beats;
-  logic [   PageW-1:0] head_page;
-  logic [   PageW-1:0] page_inc;
+  logic      [  ChunkW-1:0] size;
+  logic      [  ChunkW-1:0] to_bound;
+  logic                     fits;
+  logic      [  ChunkW-1:0] chunk;
+  logic                     s_abort;
+  logic                     s_killed_q;
+  logic                     s_end;
+  logic      [      OffW:0] off_sum;
+  logic                     a_load;
+  logic                     a_free;
+  logic                     s_load;
+  logic      [   DmaLenW:0] head_beats;
+  logic      [   PageW-1:0] head_page;
+  logic      [   PageW-1:0] page_inc;
 
   assign size = mps_bytes(cfg_i.mps);
   assign to_bound = size - (ChunkW'(s_off_q) & (size - 1'b1));
@@ -109,19 +105,12 @@ module hnt_tx_req_split
   assign head_beats = ((DmaLenW + 1)'(req_head.len) + (DmaLenW + 1)'(BeatBytes - 1)) >> 6;
 
   // NEXT PAGE
-  // The page increment is split into two halves with a carry select, so neither half is a
-  // 52-bit chain behind the request queue read.
   assign head_page = req_head.addr[AddrW-1:OffW];
-  assign page_inc = {
-    s_page_lo_inc_q[PageLoW] ? s_page_hi_inc_q : s_page_q[PageW-1:PageLoW],
-    s_page_lo_inc_q[PageLoW-1:0]
-  };
+  assign page_inc = next_page(s_page_q[PageW-1:PageLoW], s_page_inc_q);
 
   // BUS MASTER ENABLE KILL
-  // Every request accepted before or while bme was low is aborted, also when it
-  // reaches the split only after bme is set again. While bme is low the count of
-  // requests to kill follows the queue's fill level, and each load takes one.
-  logic [$clog2(ReqDepth+1)-1:0] kill_left_q;
+  // A request that bme kills while it is split is aborted from there on
+  logic [ReqCountW-1:0] kill_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,14 +120,9 @@ module hnt_tx_req_split
       kill_left_q <= '0;
       s_killed_q  <= 1'b0;
     end else begin
-      if (!cfg_i.bme) begin
-        kill_left_q <= req_count + ($clog2(ReqDepth + 1))'(req_fire) -
-            ($clog2(ReqDepth + 1))'(s_load);
-      end else if (s_load && kill_left_q != '0) begin
-        kill_left_q <= kill_left_q - 1'b1;
-      end
+      kill_left_q <= kill_left_next(cfg_i.bme, kill_left_q, req_count, req_fire, s_load);
       if (s_load) begin
-        s_killed_q <= !cfg_i.bme || (kill_left_q != '0);
+        s_killed_q <= kill_on_leave(cfg_i.bme, kill_left_q);
       end else if (!cfg_i.bme && s_valid_q) begin
         s_killed_q <= 1'b1;
       end
@@ -167,19 +151,18 @@ module hnt_tx_req_split
 
   always_ff @(posedge clk) begin
     if (s_load) begin
-      s_page_q        <= head_page;
-      s_page_lo_inc_q <= (PageLoW + 1)'(head_page[PageLoW-1:0]) + 1'b1;
-      s_page_hi_inc_q <= head_page[PageW-1:PageLoW] + 1'b1;
-      s_off_q         <= req_head.addr[OffW-1:0];
-      s_rem_q         <= req_head.len;
-      s_pos_q         <= '0;
-      s_beats_q       <= ReqBeatW'(head_beats);
-      s_first_q       <= 1'b1;
-      s_start_q       <= req_head.addr[RotW-1:0];
-      s_base_q        <= run_base_q;
-      s_id_q          <= req_head.id;
-      s_ro_q          <= req_head.ro;
-      s_ns_q          <= req_head.ns;
+      s_page_q     <= head_page;
+      s_page_inc_q <= page_halves_inc(head_page);
+      s_off_q      <= req_head.addr[OffW-1:0];
+      s_rem_q      <= req_head.len;
+      s_pos_q      <= '0;
+      s_beats_q    <= ReqBeatW'(head_beats);
+      s_first_q    <= 1'b1;
+      s_start_q    <= req_head.addr[RotW-1:0];
+      s_base_q     <= run_base_q;
+      s_id_q       <= req_head.id;
+      s_ro_q       <= req_head.ro;
+      s_ns_q       <= req_head.ns;
     end else if (a_load) begin
       s_off_q   <= off_sum[OffW-1:0];
       s_rem_q   <= s_rem_q - DmaLenW'(chunk);
@@ -189,9 +172,8 @@ module hnt_tx_req_split
     // The page steps in the cycle after the split that crossed it, so the wide enable comes
     // from a flop and not from the offset sum. Stage A takes the stepped page meanwhile.
     if (!s_load && s_cross_q) begin
-      s_page_q        <= page_inc;
-      s_page_lo_inc_q <= (PageLoW + 1)'(page_inc[PageLoW-1:0]) + 1'b1;
-      s_page_hi_inc_q <= page_inc[PageW-1:PageLoW] + 1'b1;
+      s_page_q     <= page_inc;
+      s_page_inc_q <= page_halves_inc(page_inc);
     end
   end
 
