@@ -390,8 +390,12 @@ Tags and completion log
 64-byte host chunk of the read), checks completions before any payload is
 stored, places payload by host address into 64-byte lines of the 32 KB log
 (512 lines in eight banks of two ``fakeram7_64x256`` macros), and delivers
-read data per stream in request order. The check forwards the effect of every
-older in-flight completion of the same tag, lane 0 of a beat before lane 1.
+read data per stream in request order. The check registers the segment
+stream and the posted count where they enter the unit, and looks up the tag
+state and works out the header arithmetic from those registers, because the
+lookup does not fit behind the port's input budget. It forwards the effect of
+every older in-flight completion of the same tag, lane 0 of a beat before
+lane 1.
 Completion timers start at ``rd_sent_*``, which must come at least one cycle
 after the tag's grant, since the grant is recorded in the cycle after the
 handshake. A read chosen before a function reset may still be sent after it.
@@ -423,7 +427,11 @@ bank, and a line of any other read leaves without one. The bank write takes
 place in the next cycle from registers. Each bank keeps a bitmap of its free
 lines, a registered pick of the lowest free one, so a line is taken without a
 search, and a count of the lines that the pick can reach (a line freed to the
-bitmap is counted a cycle later, when the pick sees it). A cycle after the
+bitmap is counted a cycle later, when the pick sees it). The count register
+takes the drain's takes a cycle late, so the drain choice does not reach its
+adder, and the count that the drain and the grant rule read is the register
+less the takes of the last cycle. Both therefore see every take in the cycle
+after it. A cycle after the
 drain the store works out each line's link into its tag's chain in address
 order, which it writes in the cycle after (first line per tag, next line per
 line, and the count per tag that the reader sees). A tag is not granted again
@@ -432,7 +440,9 @@ chained into a later read of the same tag.
 
 Banks are chosen by their counts, fullest first, because the grant rule
 below relies on that order. Among equal counts a bank that the reader will
-not read in the next cycle comes first, then a round robin. Writes never
+not read in the next cycle comes first, then a round robin. The drain and the
+grant rule rank banks with one function (``hnt_cpl_pkg``), the rule breaking
+ties by bank number, which leaves the three largest counts the same. Writes never
 wait for the reader. A bank that the reader needs is still
 written when it is among the fullest, and the read waits a cycle.
 

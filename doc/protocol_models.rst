@@ -211,6 +211,13 @@ completion still open, nullified completions, the order of streams, data
 values and FLR. With those completions in, the model took 8.3 million
 states and about four minutes, over the limit of the target.
 
+The design's count register per bank takes the drain's takes a cycle late,
+but the drain and the rule read that register less the last cycle's takes,
+which is the count after every earlier drain, as in the model. The rule's
+timing is therefore the one modelled, and the model has no state for the
+late update. An assertion in the design checks that count against the
+bank's bitmap in every cycle.
+
 Results
 -------
 
