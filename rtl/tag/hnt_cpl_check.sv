@@ -317,33 +317,44 @@ module hnt_cpl_check
   logic     commit1;
   logic     fail0;
   logic     fail1;
+  logic     accept0;  // commit0 and fail0 before the function reset
+  logic     reject0;
 
   // Lane 0 is a new completion or the end of the open one. Lane 1 sees the
   // effect of lane 0 when both carry the same tag, and sees lane 0 rolled
-  // back when lane 0 is nullified or malformed.
+  // back when lane 0 is nullified or malformed. A function reset drops lane
+  // 0's result, so lane 1 is then judged on its lookup alone. Both verdicts
+  // of lane 1 are formed and the reset only picks one, because the reset
+  // port's input budget leaves no time for the judge behind it.
   always_comb begin
     verdict0 = lane_q[0].sop ? judge(lane_q[0].hdr, lane_q[0].pre, look_q[0]) : open_q;
     end0 = lane_q[0].valid && lane_q[0].eop && !lane_q[0].nullified;
-    commit0 = end0 && !lane_q[0].malformed && verdict0.acc && !fn_reset_i;
-    fail0 = end0 && (verdict0.fail || (lane_q[0].malformed && verdict0.matched)) && !fn_reset_i;
+    accept0 = end0 && !lane_q[0].malformed && verdict0.acc;
+    reject0 = end0 && (verdict0.fail || (lane_q[0].malformed && verdict0.matched));
+    commit0 = accept0 && !fn_reset_i;
+    fail0 = reject0 && !fn_reset_i;
 
     base1 = look_q[1];
     if (lane_q[0].valid && lane_q[0].eop && verdict0.tag == lane_q[1].hdr.tag) begin
-      if (commit0) begin
+      if (accept0) begin
         base1.rem   = verdict0.rem_after;
         base1.na    = verdict0.na_after;
         base1.count = verdict0.count_after;
         base1.done  = (verdict0.rem_after == '0);
       end
-      if (fail0) begin
+      if (reject0) begin
         base1.failed = 1'b1;
         base1.quar   = base1.quar | verdict0.quar | lane_q[0].malformed;
       end
     end
-    verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, base1);
-    end1     = lane_q[1].valid && lane_q[1].eop && !lane_q[1].nullified;
-    commit1  = end1 && !lane_q[1].malformed && verdict1.acc && !fn_reset_i;
-    fail1    = end1 && (verdict1.fail || (lane_q[1].malformed && verdict1.matched)) && !fn_reset_i;
+    if (fn_reset_i) begin
+      verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, look_q[1]);
+    end else begin
+      verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, base1);
+    end
+    end1    = lane_q[1].valid && lane_q[1].eop && !lane_q[1].nullified;
+    commit1 = end1 && !lane_q[1].malformed && verdict1.acc && !fn_reset_i;
+    fail1   = end1 && (verdict1.fail || (lane_q[1].malformed && verdict1.matched)) && !fn_reset_i;
   end
 
   // TAG UPDATES
