@@ -322,10 +322,10 @@ module hnt_cpl_check
 
   // Lane 0 is a new completion or the end of the open one. Lane 1 sees the
   // effect of lane 0 when both carry the same tag, and sees lane 0 rolled
-  // back when lane 0 is nullified or malformed. A function reset drops lane
-  // 0's result, so lane 1 is then judged on its lookup alone. Both verdicts
-  // of lane 1 are formed and the reset only picks one, because the reset
-  // port's input budget leaves no time for the judge behind it.
+  // back when lane 0 is nullified or malformed. Lane 1 takes lane 0's result
+  // before the function reset gate, because nothing of lane 1 leaves during
+  // the reset and the reset port's input budget leaves no time for the judge
+  // behind it.
   always_comb begin
     verdict0 = lane_q[0].sop ? judge(lane_q[0].hdr, lane_q[0].pre, look_q[0]) : open_q;
     end0 = lane_q[0].valid && lane_q[0].eop && !lane_q[0].nullified;
@@ -347,11 +347,7 @@ module hnt_cpl_check
         base1.quar   = base1.quar | verdict0.quar | lane_q[0].malformed;
       end
     end
-    if (fn_reset_i) begin
-      verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, look_q[1]);
-    end else begin
-      verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, base1);
-    end
+    verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, base1);
     end1    = lane_q[1].valid && lane_q[1].eop && !lane_q[1].nullified;
     commit1 = end1 && !lane_q[1].malformed && verdict1.acc && !fn_reset_i;
     fail1   = end1 && (verdict1.fail || (lane_q[1].malformed && verdict1.matched)) && !fn_reset_i;
@@ -438,8 +434,10 @@ module hnt_cpl_check
         app_eop_o[lane]  <= lane_q[lane].eop;
         app_drop_o[lane] <= lane_q[lane].eop && (lane_q[lane].nullified || lane_q[lane].malformed);
       end
-      err_o[0].valid <= end0 && !lane_q[0].malformed && verdict0.evt;
-      err_o[1].valid <= end1 && !lane_q[1].malformed && verdict1.evt;
+      // A completion judged during a function reset raises no event. Its
+      // lookup may lack the commit of an earlier part that the reset dropped.
+      err_o[0].valid <= end0 && !lane_q[0].malformed && verdict0.evt && !fn_reset_i;
+      err_o[1].valid <= end1 && !lane_q[1].malformed && verdict1.evt && !fn_reset_i;
       err_o[0].etype <= verdict0.etype;
       err_o[1].etype <= verdict1.etype;
       err_o[0].advisory_ok <= verdict0.advisory;
