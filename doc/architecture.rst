@@ -508,7 +508,10 @@ a tag never changes owner while the reader still follows its chain. A
 placeholder reserves no lines and its beat count runs to 1,025 (64 KB that
 starts inside a chunk).
 
-Error events leave on the lane where the completion ends.
+Error events leave on the lane where the completion ends. A completion
+judged while the function reset is asserted raises none, because the reset
+drops the commit of an earlier part of the same read, and the later part
+would then be judged against a stale lookup.
 
 Configuration control
 ---------------------
