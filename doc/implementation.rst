@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Huntite-TL is implemented in ASAP7 at 425 MHz (2,353 ps) with one clock,
-``clk``. The whole of ``hnt_top`` is close to 400,000 cells and over 60
+``clk``. The whole of ``hnt_top`` is close to 490,000 cells and 50
 macros, far past what the layout flow takes in reasonable time, so we
 synthesize and time the whole design, and lay out each unit on its own.
 
@@ -95,54 +95,37 @@ Results
 Layout of each unit
 ~~~~~~~~~~~~~~~~~~~
 
-Seven units meet their goals with the RTL of the release, and
-``hnt_tag_cpl`` misses its setup goal at the slow corner by 15.9 ps. The rows
-were measured on four commits, and each row's RTL and flow settings are
-unchanged from its commit to the release (see the check below). Five units
-were laid out at commit 30f8855 of the main branch, in one call:
+All eight units were laid out in one call at commit dbcfe2d, with
+``hnt_tag_cpl`` first:
 
 .. code-block:: sh
 
-   make pnr PNR_UNITS="hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_rx_fc" PNR_CORES=4
+   make pnr PNR_CORES=4 PNR_UNITS="hnt_tag_cpl hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_tx_req hnt_tx_arb hnt_rx_fc"
 
-It ran on a shared machine under a load of about 40 to 60 on 8 cores, with
-synthesis and gate-level simulation of the whole design beside it. The other
-three were laid out one by one with ``make pnr-unit PNR_UNIT=UNIT``:
-``hnt_tx_req`` at 69759b9 with ``PNR_CORES=2`` and ``hnt_tx_arb`` at 5084484
-with ``PNR_CORES=4``, both under a load of 20 to 50, and ``hnt_tag_cpl``
-three times with the release RTL, each with ``PNR_CORES`` 4 or 8.
+It ran on a shared machine under a load of about 20 to 60 on 8 cores, with
+synthesis, gate-level simulation, tests and a second layout of
+``hnt_tag_cpl`` beside it. The call ended with an error, because
+``hnt_tag_cpl`` has no sign-off report. The other seven units meet every
+goal. ``hnt_tag_cpl`` routed with 6 router violations left on M4, all at
+two signal pins of the macro of ``u_reader``'s first bank tile and the
+power straps beside them (two end-of-line spacings, three spacings and one
+short to ``VDD``). The extraction then refused the layout, so no slack was
+reported for it. Both of its equivalence checks passed.
 
-.. list-table::
-   :header-rows: 1
+After dbcfe2d only ``rtl/tag/hnt_cpl_check.sv`` changed, in 95e9af1 (no
+error event while the function reset is asserted), so the rows of the other
+seven units hold at 95e9af1 by the check below. ``hnt_tag_cpl`` was laid
+out again at 95e9af1, in a clean export of that commit, with the same
+settings:
 
-   * - ``hnt_tag_cpl`` settings
-     - Commit
-     - Router violations
-     - WC setup (ps)
-     - BC hold (ps)
-   * - core at 30%, placement density 0.60
-     - 3efb8bd
-     - 291 (M4, shorts beside the power straps)
-     - not reported (the extraction refused the layout)
-     - not reported
-   * - core at 24%, placement density 0.60
-     - f45ced3
-     - 369 (all on M4)
-     - +40.0
-     - +4.3
-   * - core at 30%, placement density 0.45
-     - b1d9d1f
-     - 0
-     - -15.9 (2 endpoints)
-     - +6.3
+.. code-block:: sh
 
-The last settings are kept, being the nearest to the goals. That run was
-made from a tree whose ``rtl/``, ``syn/`` and ``tools/`` equal those of
-b1d9d1f. The two failing endpoints are ``u_check.lane_q`` registers fed from
-the unit's ``seg_i`` port, which carries 30% of the period as input delay.
-The same registers fail the unit's synthesis before layout, so we read the
-miss as the lower density lengthening a port path, not a path inside the
-unit. The 24% layout gave +40.0 ps on the same corner.
+   make pnr-unit PNR_UNIT=hnt_tag_cpl PNR_CORES=4
+
+It routed with no violation and meets every goal (the last row). The two
+port paths that missed at the release now start at the port registers of
+the completion check. This is a layout of one unit on its own, not part of
+the call above.
 
 Slacks are in picoseconds after routing, with parasitics extracted from the
 routed wires. Cells are those of the unit's synthesis, and area is that of
@@ -165,73 +148,21 @@ power at both corners, the flow's estimate at its default activity.
      - DRC
      - Equivalence (synthesized, routed)
      - Wall time (s)
-   * - ``hnt_rx_parse``
-     - 30f8855
-     - 11,212
-     - 0
-     - 2,072
-     - 48%
-     - +551.8
-     - +27.8
-     - +751.6
-     - +30.0
-     - 0
+   * - ``hnt_tag_cpl``
+     - dbcfe2d
+     - 286,782
+     - 18
+     - 71,860 (at routing)
+     - 33%
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - 6
      - 0, 0
-     - 361
-   * - ``hnt_rx_fc``
-     - 30f8855
-     - 93,663
-     - 8
-     - 17,487
-     - 44%
-     - +229.0
-     - +56.5
-     - +644.0
-     - +5.7
-     - 0
-     - 0, 0
-     - 1,434
-   * - ``hnt_completer``
-     - 30f8855
-     - 29,985
-     - 0
-     - 4,938
-     - 47%
-     - +549.9
-     - +33.8
-     - +755.9
-     - +25.8
-     - 0
-     - 0, 0
-     - 554
-   * - ``hnt_tx_req``
-     - 69759b9
-     - 38,476
-     - 0
-     - 6,179
-     - 44%
-     - +465.4
-     - +38.1
-     - +733.5
-     - +26.4
-     - 0
-     - 0, 0
-     - 404
-   * - ``hnt_tx_arb``
-     - 5084484
-     - 57,329
-     - 24
-     - 16,490
-     - 48%
-     - +170.7
-     - +25.6
-     - +571.8
-     - +23.9
-     - 0
-     - 0, 0
-     - 1,030
+     - 4,519
    * - ``hnt_cfg_ctl``
-     - 30f8855
+     - dbcfe2d
      - 852
      - 0
      - 202
@@ -242,9 +173,9 @@ power at both corners, the flow's estimate at its default activity.
      - +45.4
      - 0
      - 0, 0
-     - 82
+     - 356
    * - ``hnt_msg_err``
-     - 30f8855
+     - dbcfe2d
      - 2,491
      - 0
      - 425
@@ -255,43 +186,134 @@ power at both corners, the flow's estimate at its default activity.
      - +41.2
      - 0
      - 0, 0
-     - 256
-   * - ``hnt_tag_cpl``
-     - b1d9d1f
-     - 284,071
-     - 18
-     - 71,518
-     - 33%
-     - -15.9
-     - +58.5
-     - +505.0
-     - +6.3
+     - 442
+   * - ``hnt_rx_parse``
+     - dbcfe2d
+     - 11,212
+     - 0
+     - 2,072
+     - 48%
+     - +551.8
+     - +27.8
+     - +751.6
+     - +30.0
      - 0
      - 0, 0
-     - 1,133
+     - 343
+   * - ``hnt_completer``
+     - dbcfe2d
+     - 29,985
+     - 0
+     - 4,938
+     - 47%
+     - +549.9
+     - +33.8
+     - +755.9
+     - +25.8
+     - 0
+     - 0, 0
+     - 317
+   * - ``hnt_tx_req``
+     - dbcfe2d
+     - 38,292
+     - 0
+     - 6,156
+     - 44%
+     - +511.5
+     - +34.6
+     - +744.4
+     - +26.6
+     - 0
+     - 0, 0
+     - 368
+   * - ``hnt_tx_arb``
+     - dbcfe2d
+     - 57,329
+     - 24
+     - 16,490
+     - 48%
+     - +170.7
+     - +25.6
+     - +571.8
+     - +23.9
+     - 0
+     - 0, 0
+     - 818
+   * - ``hnt_rx_fc``
+     - dbcfe2d
+     - 93,663
+     - 8
+     - 17,487
+     - 44%
+     - +229.0
+     - +56.5
+     - +644.0
+     - +5.7
+     - 0
+     - 0, 0
+     - 405
+   * - ``hnt_tag_cpl``
+     - 95e9af1
+     - 284,053
+     - 18
+     - 71,580
+     - 33%
+     - +54.4
+     - +47.1
+     - +507.0
+     - +9.8
+     - 0
+     - 0, 0
+     - 4,474
 
-Every unit listed has every net routed (no open in the wiring check) and no
-router DRC violation, and every unit but ``hnt_tag_cpl`` has no failing
-endpoint at either corner and both equivalence checks passed (exit 0). The macros of ``hnt_rx_fc`` (8) and
-``hnt_tx_arb`` (24) were placed by the flow's macro placer, and a separate
-timing run of the routed ``hnt_tx_arb`` at 38af4dc showed paths to the
-macros' pins timed at both corners. The five units at 30f8855 took 2,687 s of
-wall time in all.
+Every unit laid out has every net routed (no open in the wiring check).
+The wall times of the call add up to 7,568 s, and ``hnt_tag_cpl`` took
+128 s of synthesis, 2,531 s of layout and 1,860 s of equivalence checking
+in it. At 95e9af1 it took 314 s of synthesis, 3,174 s of layout and 986 s of
+equivalence checking.
 
-The RTL of ``hnt_cfg_ctl``, ``hnt_msg_err`` and ``hnt_rx_parse`` did not
-change between 38af4dc and 30f8855, and their figures came out the same to
-the last digit (the wall times aside), so the flow repeats its figures from
-the same inputs. ``hnt_completer`` and ``hnt_rx_fc`` changed between the two
-commits.
+The rows of ``hnt_cfg_ctl``, ``hnt_msg_err``, ``hnt_rx_parse``,
+``hnt_completer``, ``hnt_tx_arb`` and ``hnt_rx_fc`` match those measured at
+the release commits (30f8855 and 5084484) to the last digit, the wall times
+aside. Their RTL did not change, and the package's new function and types
+add no logic to them. ``hnt_tx_req``, whose page step and kill count now
+come from its package, has 38,292 cells against 38,476 at 69759b9, and
++511.5 ps of setup at WC against +465.4 ps.
 
-At 30f8855 ``hnt_rx_fc`` has the smallest hold slack of the five units at
-the fast corner (+5.7 ps, against +12.7 ps at 38af4dc), and its setup slack at
-the slow corner fell from +432.8 to +229.0 ps with the changes to
-``hnt_rx_fc.sv`` and ``hnt_rx_fc_credit.sv`` between the two commits. Its
-layout took 1,010 s of the unit's 1,434 s, against 605 s for the whole unit
-at 38af4dc, under a similar load. The flow's steps peaked at 1.8 GB of memory
-for this unit, and the equivalence checks at about 2.0 GB (sampled every
-10 s).
+Layout settings of ``hnt_tag_cpl``
+""""""""""""""""""""""""""""""""""
+
+The unit's settings (a core of 30%, a placement density of 0.45 and a
+macro halo of 10 um) come from these runs on the RTL of the release. The
+layouts of dbcfe2d and 95e9af1 above used the last settings as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``hnt_tag_cpl`` settings
+     - Commit
+     - Router violations
+     - WC setup (ps)
+     - BC hold (ps)
+   * - core at 30%, placement density 0.60
+     - 3efb8bd
+     - 291 (M4, shorts beside the power straps)
+     - not reported (the extraction refused the layout)
+     - not reported
+   * - core at 24%, placement density 0.60
+     - f45ced3
+     - 369 (all on M4)
+     - +40.0
+     - +4.3
+   * - core at 30%, placement density 0.45
+     - b1d9d1f
+     - 0
+     - -15.9 (2 endpoints, ``u_check.lane_q`` from ``seg_i``)
+     - +6.3
+
+The router violations at dbcfe2d and their absence at 95e9af1, with the
+same settings and nearly the same netlist, show that the macro pins of this
+unit still sit close to what the router can close beside the power straps.
 
 Checking that a row still holds
 """""""""""""""""""""""""""""""
@@ -324,42 +346,27 @@ whole file list, but only the unit's hierarchy enters its netlist).
        ``hnt_append.sv``, ``rtl/common/hnt_fifo.sv``,
        ``hnt_ram_1r1w.sv``, ``rtl/macros/fakeregfile_64x64.sv``,
        ``fakeregfile_128x64.sv``
+   * - ``hnt_tx_req``
+     - the files of ``rtl/tx/hnt_tx_req.f``, ``rtl/common/hnt_fifo.sv``
+   * - ``hnt_tx_arb``
+     - the files of ``rtl/tx/hnt_tx_arb.f``, with the wrappers and macro
+       models they use
+   * - ``hnt_tag_cpl``
+     - the files of ``rtl/tag/hnt_tag_cpl.f``, with the wrappers and macro
+       models they use
 
 The flow's settings are ``syn/hnt_top.sdc``, ``syn/layout/``, and the
 synthesis and layout make fragments and script in ``tools/`` (``synth.mk``,
 ``synth.tcl``, ``pnr.mk``, ``router``). The command below, run in a clone,
-prints nothing when every file behind the five rows at 30f8855 is unchanged
-at ``COMMIT``:
+lists only ``rtl/tag/hnt_cpl_check.sv`` from dbcfe2d to 95e9af1:
 
 .. code-block:: sh
 
-   git diff 30f8855 COMMIT -- rtl/hnt_pkg.sv \
-     rtl/ctl/hnt_cfg_ctl.sv rtl/ctl/hnt_msg_err.sv \
-     rtl/rx/hnt_rx_parse.sv rtl/rx/hnt_rx_parse_hdr.sv rtl/rx/hnt_rx_parse_pkg.sv \
-     rtl/rx/hnt_completer.sv rtl/rx/hnt_completer_ctx.sv rtl/rx/hnt_completer_form.sv \
-     rtl/rx/hnt_completer_issue.sv rtl/rx/hnt_completer_pkg.sv \
-     rtl/rx/hnt_completer_post.sv rtl/rx/hnt_completer_window.sv rtl/common/hnt_skid.sv \
-     rtl/rx/hnt_rx_fc.sv rtl/rx/hnt_rx_fc_credit.sv rtl/rx/hnt_rx_fc_pair_fifo.sv \
-     rtl/rx/hnt_rx_fc_pdata.sv rtl/rx/hnt_append.sv \
-     rtl/common/hnt_fifo.sv rtl/common/hnt_ram_1r1w.sv \
-     rtl/macros/fakeregfile_64x64.sv rtl/macros/fakeregfile_128x64.sv \
-     syn/hnt_top.sdc syn/layout \
-     tools/synth.mk tools/synth.tcl tools/pnr.mk tools/router
+   git diff --stat dbcfe2d 95e9af1 -- rtl syn tools/synth.mk tools/synth.tcl tools/pnr.mk tools/router
 
 A change to ``rtl/hnt_pkg.sv`` or to the flow's settings touches every row.
 A change to a unit's own files touches that row alone, and the unit must
-then be laid out again with ``make pnr-unit PNR_UNIT=UNIT``. For the other
-three rows the same check runs from their own commits, with the unit's files
-of ``rtl/tx/hnt_tx_req.f``, ``rtl/tx/hnt_tx_arb.f`` and ``rtl/tag/`` in
-place of the list above. From each of 30f8855, 69759b9, 5084484 and f45ced3
-to the release, ``git diff --stat COMMIT RELEASE -- rtl syn tools/synth.mk
-tools/synth.tcl tools/pnr.mk tools/router`` lists only files of other units,
-``rtl/hnt_top.sv`` (which no unit's netlist holds) and, for the first three,
-the line of ``syn/layout/config.mk`` that applies to ``hnt_tag_cpl`` alone.
-
-``hnt_tag_cpl`` took 73 s of synthesis, 686 s of layout and 374 s of
-equivalence checking at b1d9d1f. The completion log's bank rule added 2,559
-cells to the unit since f719bfd, where it met every goal at a core of 30%.
+then be laid out again with ``make pnr-unit PNR_UNIT=UNIT``.
 
 The units meet timing after layout where ``make synth`` shows them failing,
 for two reasons. A unit's ports carry 30% of the period on each side, while
@@ -367,8 +374,8 @@ in ``hnt_top`` several of the failing paths cross from one unit into another
 (for example from ``u_tx_arb`` into ``u_completer``). The synthesis report
 also times the netlist before buffering, and the failing paths there have
 fan-outs of 40 to 270, which the layout buffers. The synthesis estimate after
-buffering and sizing is positive (+9.1 ps at 38af4dc). ``make synth`` stays
-the measure for the whole design.
+buffering and sizing is positive (+9.1 ps at 38af4dc, +15.6 ps at 95e9af1).
+``make synth`` stays the measure for the whole design.
 
 Synthesis of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -428,19 +435,73 @@ slow corner.
      - 482,193
      - 50
      - ``u_tag_cpl``
+   * - 2b2ef59
+     - -297.8
+     - -3,267.3
+     - 42
+     - 481,917
+     - 50
+     - ``u_completer``, ``u_tx_arb``
+   * - dbcfe2d
+     - -769.8
+     - -26,747.4
+     - 101
+     - 483,391
+     - 50
+     - ``u_completer``, ``u_tag_cpl``, ``u_tx_arb``
+   * - 95e9af1
+     - -124.7
+     - -600.5
+     - 10
+     - 486,409
+     - 50
+     - ``u_tx_arb``
 
 The failing paths are fixed in the RTL of each unit. The clock is not
 relaxed.
 
+The row of 2b2ef59 is the run of a tree equal to that commit but for
+whitespace and one comment in ``rtl/``. The release (39d5e24, with the RTL
+of f832a6b) was synthesized again beside it and gave the same figures as
+f832a6b. At 2b2ef59 the path from the write buffer head to the free counts
+is gone, and the worst path inside ``u_tag_cpl`` has +39.5 ps. Paths of
+``u_completer`` and ``u_tx_arb``, whose RTL did not change, fail instead
+(``u_completer`` had +199.0 ps at the release, and -297.8 ps here).
+
+At dbcfe2d the worst path inside ``u_tag_cpl`` runs from ``u_check.lane_q``
+to ``u_check.look_q`` through the checks of both lanes and the lookup bypass
+(-125.4 ps, 35 levels). It did not fail at the release or at 2b2ef59, and
+at dbcfe2d it also passed the function reset's pick between the two
+verdicts of lane 1, which 95e9af1 removed again.
+
+At 95e9af1, the final RTL of this work, ``u_tag_cpl`` meets the clock with
++54.6 ps (``u_store.take_q`` to the bank write data) and ``u_completer``
+with +301.0 ps. The 10 failing endpoints are all in ``u_tx_arb``, from the
+head of its completion queue to the paired data of the completion and
+posted queues (-124.7 ps, 33 levels). ``u_tx_arb`` met the clock at the
+release, its worst path then at +67.5 ps. The run of 95e9af1 was made in a
+clean export of that commit.
+
+The figures of ``make synth`` move far between builds of nearly the same
+RTL, because they time the netlist before buffering. Synthesis trades all
+spare time for area against its own estimate of the layout, which includes
+the buffers that the layout adds, and leaves nets of 20 to 110 loads to
+the layout. That estimate was met at every commit above from f832a6b on
+(+1.2, +5.9, +45.6 and +15.6 ps), while the worst slack before buffering
+ranged from -15.0 to -769.8 ps. The worst path at dbcfe2d carries such a
+net, an inverter in ``u_completer`` driving 44 loads with 763 ps of delay,
+and the worst path of ``u_tag_cpl`` there has nets of 34 and 36 loads.
+
 What was not run
 ----------------
 
-- ``hnt_tag_cpl`` did not meet its goals with the release RTL in three
-  attempts (table above). The best misses setup at the slow corner by
-  15.9 ps on two port paths. It also failed at 38af4dc with the settings of
-  the other units (725 router violations).
-- ``make pnr`` did not run all eight units in one call at one commit. Each
-  row's RTL and settings are those of the release, as the check above shows.
+- ``make synth`` fails at the final commit 95e9af1 (table above), in paths
+  of ``u_tx_arb`` whose RTL did not change. The completion log's two paths
+  that failed at the release are met.
+- The call of ``make pnr`` over all eight units ran at dbcfe2d, where
+  ``hnt_tag_cpl`` left 6 router violations. The layout of ``hnt_tag_cpl``
+  that meets every goal is a separate run at 95e9af1. No single call at one
+  commit has all eight units meeting their goals.
 - The whole of ``hnt_top`` is not laid out, so paths between units are timed
   only by ``make synth``, before layout.
 - No DRC deck beyond the router's own checks is run, and no LVS.
@@ -485,6 +546,42 @@ list in the same form.
 The copy with 300 steps was run in the simulator on the RTL at 30f8855 with
 seed 11, and gave the same cycle count (22,092) and the same counts of
 checked transactions (8,730) as ``random_mixed_s11`` from the top-level list.
+
+Results at 95e9af1
+~~~~~~~~~~~~~~~~~~
+
+Measured by ``make gatesim GATE_TESTS=LIST GATE_JOBS=2`` with a list of the
+three tests below, on the netlist of ``make synth`` at commit 95e9af1
+(486,409 cells), in a clean export of that commit, on a shared machine under
+a load of about 20 to 60 on 8 cores with the layout of two units beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Result
+     - Wall time (s)
+   * - ``gate_reset_from_x``
+     - 40
+     - pass
+     - 13
+   * - ``gate_dma_read_loop``
+     - 129
+     - pass
+     - 906
+   * - ``gate_random_short_s11``
+     - 2,915
+     - pass
+     - 3,421
+
+``gate_random_short_s11`` checked 1,242 transactions, as at 30f8855, and
+its change of configuration was acknowledged in the same cycle (2,552). It
+ran one cycle longer, since a completion now takes a cycle more through
+the check. It used 57 minutes of its hour.
+
+The same three tests also passed on the netlist of dbcfe2d (483,391 cells)
+in 8, 501 and 3,125 s, with the same cycle counts.
 
 Results at f832a6b
 ~~~~~~~~~~~~~~~~~~
