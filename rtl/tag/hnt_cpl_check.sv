@@ -129,25 +129,49 @@ module hnt_cpl_check
     return result;
   endfunction
 
-  logic  [Lanes-1:0]             upd_valid_c;
-  tag_t  [Lanes-1:0]             upd_tag_c;
-  logic  [Lanes-1:0]             upd_commit_c;
-  logic  [Lanes-1:0]             upd_fail_c;
-  logic  [Lanes-1:0]             upd_quar_c;
-  logic  [Lanes-1:0][  RemW-1:0] upd_rem_c;
-  logic  [Lanes-1:0][   NaW-1:0] upd_na_c;
-  logic  [Lanes-1:0][CountW-1:0] upd_count_c;
-  logic  [Lanes-1:0]             upd_ro_c;
-  look_t [Lanes-1:0]             look_c;
-  look_t [Lanes-1:0]             look_q;
-  lane_t [Lanes-1:0]             lane_q;
-  beat_t                         data_q;
+  logic        [  Lanes-1:0]             upd_valid_c;
+  tag_t        [  Lanes-1:0]             upd_tag_c;
+  logic        [  Lanes-1:0]             upd_commit_c;
+  logic        [  Lanes-1:0]             upd_fail_c;
+  logic        [  Lanes-1:0]             upd_quar_c;
+  logic        [  Lanes-1:0][  RemW-1:0] upd_rem_c;
+  logic        [  Lanes-1:0][   NaW-1:0] upd_na_c;
+  logic        [  Lanes-1:0][CountW-1:0] upd_count_c;
+  logic        [  Lanes-1:0]             upd_ro_c;
+  look_t       [  Lanes-1:0]             look_c;
+  look_t       [  Lanes-1:0]             look_q;
+  lane_t       [  Lanes-1:0]             lane_q;
+  beat_t                                 data_q;
+
+  // PORT REGISTERS
+  // The segment stream is registered where it enters, because the tag lookup
+  // and the header arithmetic do not fit behind the port's input budget. The
+  // posted count moves with it, so the stamp still counts the posted requests
+  // up to the end beat.
+  logic                                  in_beat_valid_q;
+  beat_t                                 in_data_q;
+  hnt_rx_seg_t [  Lanes-1:0]             in_seg_q;
+  logic        [PStampW-1:0]             in_rcv_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_beat_valid_q <= 1'b0;
+    end else begin
+      in_beat_valid_q <= seg_beat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_data_q      <= seg_data_i;
+    in_seg_q       <= seg_i;
+    in_rcv_count_q <= p_rcv_count_i;
+  end
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       tag_t  tag;
       look_t raw;
-      tag = seg_i[lane].hdr.tag;
+      tag = in_seg_q[lane].hdr.tag;
       raw.live = live_i[tag];
       raw.sent = sent_i[tag];
       raw.done = done_i[tag];
@@ -216,23 +240,23 @@ module hnt_cpl_check
       lane_q <= '0;
     end else begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        lane_q[lane].valid <= seg_beat_valid_i && seg_i[lane].valid &&
-                              seg_i[lane].route == RouteCpl;
-        lane_q[lane].sop <= seg_i[lane].sop;
-        lane_q[lane].eop <= seg_i[lane].eop;
-        lane_q[lane].pay_first <= seg_i[lane].pay_first;
-        lane_q[lane].pay_cnt <= seg_i[lane].pay_cnt;
-        lane_q[lane].nullified <= seg_i[lane].nullified;
-        lane_q[lane].malformed <= seg_i[lane].malformed;
-        lane_q[lane].hdr <= seg_i[lane].hdr;
-        lane_q[lane].pre <= header_math(seg_i[lane].hdr, rid_i[seg_i[lane].hdr.tag]);
+        lane_q[lane].valid <= in_beat_valid_q && in_seg_q[lane].valid &&
+                              in_seg_q[lane].route == RouteCpl;
+        lane_q[lane].sop <= in_seg_q[lane].sop;
+        lane_q[lane].eop <= in_seg_q[lane].eop;
+        lane_q[lane].pay_first <= in_seg_q[lane].pay_first;
+        lane_q[lane].pay_cnt <= in_seg_q[lane].pay_cnt;
+        lane_q[lane].nullified <= in_seg_q[lane].nullified;
+        lane_q[lane].malformed <= in_seg_q[lane].malformed;
+        lane_q[lane].hdr <= in_seg_q[lane].hdr;
+        lane_q[lane].pre <= header_math(in_seg_q[lane].hdr, rid_i[in_seg_q[lane].hdr.tag]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     look_q <= look_c;
-    data_q <= seg_data_i;
+    data_q <= in_data_q;
   end
 
   // CHECKS
@@ -293,33 +317,40 @@ module hnt_cpl_check
   logic     commit1;
   logic     fail0;
   logic     fail1;
+  logic     accept0;  // commit0 and fail0 before the function reset
+  logic     reject0;
 
   // Lane 0 is a new completion or the end of the open one. Lane 1 sees the
   // effect of lane 0 when both carry the same tag, and sees lane 0 rolled
-  // back when lane 0 is nullified or malformed.
+  // back when lane 0 is nullified or malformed. Lane 1 takes lane 0's result
+  // before the function reset gate, because nothing of lane 1 leaves during
+  // the reset and the reset port's input budget leaves no time for the judge
+  // behind it.
   always_comb begin
     verdict0 = lane_q[0].sop ? judge(lane_q[0].hdr, lane_q[0].pre, look_q[0]) : open_q;
     end0 = lane_q[0].valid && lane_q[0].eop && !lane_q[0].nullified;
-    commit0 = end0 && !lane_q[0].malformed && verdict0.acc && !fn_reset_i;
-    fail0 = end0 && (verdict0.fail || (lane_q[0].malformed && verdict0.matched)) && !fn_reset_i;
+    accept0 = end0 && !lane_q[0].malformed && verdict0.acc;
+    reject0 = end0 && (verdict0.fail || (lane_q[0].malformed && verdict0.matched));
+    commit0 = accept0 && !fn_reset_i;
+    fail0 = reject0 && !fn_reset_i;
 
     base1 = look_q[1];
     if (lane_q[0].valid && lane_q[0].eop && verdict0.tag == lane_q[1].hdr.tag) begin
-      if (commit0) begin
+      if (accept0) begin
         base1.rem   = verdict0.rem_after;
         base1.na    = verdict0.na_after;
         base1.count = verdict0.count_after;
         base1.done  = (verdict0.rem_after == '0);
       end
-      if (fail0) begin
+      if (reject0) begin
         base1.failed = 1'b1;
         base1.quar   = base1.quar | verdict0.quar | lane_q[0].malformed;
       end
     end
     verdict1 = judge(lane_q[1].hdr, lane_q[1].pre, base1);
-    end1     = lane_q[1].valid && lane_q[1].eop && !lane_q[1].nullified;
-    commit1  = end1 && !lane_q[1].malformed && verdict1.acc && !fn_reset_i;
-    fail1    = end1 && (verdict1.fail || (lane_q[1].malformed && verdict1.matched)) && !fn_reset_i;
+    end1    = lane_q[1].valid && lane_q[1].eop && !lane_q[1].nullified;
+    commit1 = end1 && !lane_q[1].malformed && verdict1.acc && !fn_reset_i;
+    fail1   = end1 && (verdict1.fail || (lane_q[1].malformed && verdict1.matched)) && !fn_reset_i;
   end
 
   // TAG UPDATES
@@ -367,7 +398,7 @@ module hnt_cpl_check
     upd_na_o     <= upd_na_c;
     upd_count_o  <= upd_count_c;
     upd_ro_o     <= upd_ro_c;
-    stamp_o      <= p_rcv_count_i;
+    stamp_o      <= in_rcv_count_q;
   end
 
   // OPEN COMPLETION
@@ -403,8 +434,10 @@ module hnt_cpl_check
         app_eop_o[lane]  <= lane_q[lane].eop;
         app_drop_o[lane] <= lane_q[lane].eop && (lane_q[lane].nullified || lane_q[lane].malformed);
       end
-      err_o[0].valid <= end0 && !lane_q[0].malformed && verdict0.evt;
-      err_o[1].valid <= end1 && !lane_q[1].malformed && verdict1.evt;
+      // A completion judged during a function reset raises no event. Its
+      // lookup may lack the commit of an earlier part that the reset dropped.
+      err_o[0].valid <= end0 && !lane_q[0].malformed && verdict0.evt && !fn_reset_i;
+      err_o[1].valid <= end1 && !lane_q[1].malformed && verdict1.evt && !fn_reset_i;
       err_o[0].etype <= verdict0.etype;
       err_o[1].etype <= verdict1.etype;
       err_o[0].advisory_ok <= verdict0.advisory;
