@@ -616,6 +616,13 @@ module hnt_dll_replay
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // a read was in flight when the pointer jumped
+  logic jumped_q;
+
+  always_ff @(posedge clk) begin
+    jumped_q <= skip && rd_valid != '0;
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || link_reset_i); in_is_prefix :
@@ -643,6 +650,8 @@ module hnt_dll_replay
   record_read_after_write :
   assert property (lookup_q && record_we[ackd_seq[0]] |->
                    record_waddr[ackd_seq[0]] != ackd_seq[RecordAw:1]);
+  drop_only_after_jump :
+  assert property (drop_q |-> jumped_q);
   rollover_asks_retrain :
   assert property (err_rollover_o == retrain_req_o);
 `endif
