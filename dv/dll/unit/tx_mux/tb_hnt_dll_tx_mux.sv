@@ -317,7 +317,8 @@ module tb_hnt_dll_tx_mux;
 
   function automatic bit beat_matches(beat_t beat);
     if (phy_tx_valid !== beat.valid) return 1'b0;
-    if (!beat.valid) return 1'b1;
+    // The STP token fields are zero where no TLP starts, an idle beat included
+    if (!beat.valid) return phy_tx_seq === '0 && phy_tx_len === '0;
     for (int lane = 0; lane < DllLanes; lane++) begin
       if (phy_tx_data[lane*DllLaneW+:DllLaneW] !== beat.data[lane]) return 1'b0;
       if (phy_tx_sop[lane] !== beat.sop[lane] || phy_tx_eop[lane] !== beat.eop[lane]) return 1'b0;
