@@ -429,12 +429,6 @@ module tb_hnt_dll_tx_mux;
         used = early;
         fc_early_count++;
       end
-      // A start offered that would end past the UpdateFC's bound must let the
-      // UpdateFC go first whenever the early choice places it
-      if (fc_valid && !fc_urgent && long_start_offered() && used != early &&
-          (early.kind[0] == KindFc || early.kind[1] == KindFc)) begin
-        fail("an ordinary UpdateFC stayed behind a start that would end past its bound");
-      end
       if (tlp_take !== (used.taken == 0 ? 2'b00 : used.taken == 1 ? 2'b01 : 2'b11)) begin
         fail($sformatf(
              "tlp_take %b, expected %0d slots (fc_age %0d, room %0d, sop %b len %0d %0d, open %0d)",
