@@ -434,8 +434,8 @@ at 0 at every entry to DL_Inactive and counts modulo 4,096. The TLP goes to
 the PHY with its LCRC, in the order taken, and a copy stays in the replay
 buffer until an Ack or Nak covers it.
 
-``tx_wait`` is a register. A TLP is open at the TL from its start beat's
-transfer until its end beat's transfer.
+``tx_wait`` is formed from registers only. A TLP is open at the TL from its
+start beat's transfer until its end beat's transfer.
 
 * While ``rst_n`` is asserted, ``tx_wait`` is high.
 * Outside DL_Up, ``tx_wait`` is low, and every beat the TL presents is taken
@@ -601,12 +601,11 @@ bits for headers and 12, 14 or 16 bits for data, in credits equal to the
 field times the scale. Without it the scale fields are ignored and the scale
 is 1.
 
-The block counts CREDITS_CONSUMED per type at full width when it lets a TLP
-start and gives it its sequence number (one header credit, and
-``ceil(Length / 4)`` data credits for a TLP with data), never at the PHY
-port, so a replay does not count again. A start held inside (one taken in the
-beat that ends the TLP before it) is counted when it is let go, not at its
-transfer. The TL is given
+The block counts CREDITS_CONSUMED per type at full width in the cycle after
+it takes a TLP's start beat from the TL (one header credit, and
+``ceil(Length / 4)`` data credits for a TLP with data), also when the start
+is then held inside, and never at the PHY port, so a replay does not count
+again. The TL is given
 
 ``fc_limit = (consumed + min((limit - consumed) mod 2^W, M)) mod 2^n``
 
