@@ -536,8 +536,8 @@ random unit test. ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/dll_enabled_units.txt`` after those of Huntite-TL, with the
 waivers of ``dv/mutants/dll_waivers.txt``.
 
-The last run of every row (``BLOCK=dll dv/mutants/run.sh --all``) gave 28
-rows killed and 2 survivors, both waived:
+A run of every row (``BLOCK=dll dv/mutants/run.sh --all``) gives 27 rows
+killed and 3 survivors. Two are waived:
 
 * d05 (``hnt_dll_fc``, reset value of ``recorded_q``) is never seen, because
   the link reset clears the register in every cycle before the first InitFC
