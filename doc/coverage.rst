@@ -137,23 +137,19 @@ memory at ``-O0``.
 Coverage and CI
 ~~~~~~~~~~~~~~~
 
-``make ci`` still runs ``lint``, ``elab``, ``formal``, ``mutants`` and
-``test`` one after another and prints the time of each. ``make ci
-CI_COVERAGE=1`` also runs ``make coverage`` beside them on
-``CI_COVERAGE_JOBS`` cores (4 by default).
+``make ci`` runs ``lint``, ``elab``, ``formal``, ``mutants`` and ``test``
+one after another and prints the time of each, and runs ``make coverage``
+beside them on ``CI_COVERAGE_JOBS`` cores (4 by default). ``make ci
+CI_COVERAGE=0`` leaves coverage out. Coverage is measured for Huntite-TL; the
+data link layer's tests are not part of it.
 
-We measured ``CI_COVERAGE=1`` on a clean clone before the testbench change,
-with an empty ``HOME``. The load average was 35 at the start and 46 on
-average, and the CI processes had 0.7 of a core on average. After 32 minutes
-``lint`` and ``elab`` had passed within the first minute, seven of the twelve
-proof tasks of ``formal`` had reached their own 780 s time-out and failed
-the target, and the coverage lane was still compiling models. We stopped the
-run there. Coverage therefore stays out of the default ``make ci`` and runs
-as ``make coverage`` on the release commit, with the result below. On a
-quiet machine (load 4 to 10) coverage alone took 559 s and CI without it
-took 1,032 s at a load of about 20, so the two side by side would need about
-15 minutes only on a machine that is not shared, and the proofs' own 780 s
-time-outs fail under a heavier load.
+The CI run on a clean clone at ``b5a55c4``, on an 8-core machine with no
+other work, passed in 1,039 s. The coverage lane took all of that, with the
+top-level model's build alone taking 402 s, while the other targets took
+999 s together (lint 18 s, elab 3 s, formal 408 s, mutants 356 s, test
+214 s). Earlier runs on a machine shared at a load of 35 to 80 did not
+finish in 32 minutes, and the proofs' own 780 s time-outs fail under such a
+load.
 
 Results
 -------
@@ -356,11 +352,8 @@ Known gaps
   failures of the first run were testbench faults (a stale class handle, an
   expectation ahead of its RTL, a monitor that dropped a TLP finished at link
   down) or were not reproduced, and are gone.
-* ``make coverage`` is not part of the default ``make ci``. We could not
-  show that CI with coverage fits in 15 minutes, because every run we made
-  shared the machine at a load average of 35 to 80 (see the previous
-  section). It runs as ``make coverage`` on the release commit instead, or
-  in CI with ``CI_COVERAGE=1``.
+* ``make coverage`` runs in CI beside the other targets, and its lane is
+  the longest, so CI takes about as long as coverage does.
 * The top-level model is still built at ``-O0``. We did not measure
   ``-O1`` on it.
 * The top-level tests wait until every unit test has run. With ``JOBS=4``
