@@ -187,9 +187,11 @@ are listed in `tools/README.rst`.
 
 ### Huntite-TL
 
-Figures from the simulator (`make test`) unless stated, on the RTL of
-`95e9af1`, which later commits do not change for Huntite-TL. The requirement
-is in the third column.
+Figures from the simulator (`make test`, in the CI run at `b5a55c4`) unless
+stated. Huntite-TL's RTL there is that of `95e9af1` but for assertions added
+to the class arbiter and a mapping of 256-deep arrays to macros in the RAM
+wrapper, which no Huntite-TL instance uses. The requirement is in the third
+column.
 
 | Result | Measured | Target | Make target (test) |
 | --- | --- | --- | --- |
