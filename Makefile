@@ -72,15 +72,17 @@ lint:
 
 # TESTS
 # Both blocks run in one call, with one list of known failures.
-test:
-	mkdir -p $(BUILD)
-	cat dv/known_failures.txt $(DLL_KNOWN) > $(BUILD)/known_failures.txt
-	SIM_RUN=$(SIM_RUN) dv/run_tests.sh $(BUILD)/test $(BUILD)/known_failures.txt $(TEST_LISTS) $(DLL_TEST_LISTS)
+KNOWN_ALL := $(BUILD)/known_failures.txt
 
-test-dll:
+$(KNOWN_ALL): dv/known_failures.txt $(DLL_KNOWN)
 	mkdir -p $(BUILD)
-	cat dv/known_failures.txt $(DLL_KNOWN) > $(BUILD)/known_failures.txt
-	SIM_RUN=$(SIM_RUN) dv/run_tests.sh $(BUILD)/test-dll $(BUILD)/known_failures.txt $(DLL_TEST_LISTS)
+	cat $^ > $@
+
+test: $(KNOWN_ALL)
+	SIM_RUN=$(SIM_RUN) dv/run_tests.sh $(BUILD)/test $(KNOWN_ALL) $(TEST_LISTS) $(DLL_TEST_LISTS)
+
+test-dll: $(KNOWN_ALL)
+	SIM_RUN=$(SIM_RUN) dv/run_tests.sh $(BUILD)/test-dll $(KNOWN_ALL) $(DLL_TEST_LISTS)
 
 # ELABORATION BY SYNTHESIS
 elab:
