@@ -396,7 +396,8 @@ The data link control state machine follows the PCIe specification, section
        three types
    * - DL_Init, FC_INIT2
      - From FC_INIT1
-     - InitFC2 P, NP, Cpl, and an Ack or Nak that falls due
+     - InitFC2 P, NP, Cpl, up to two InitFC1 DLLPs formed in FC_INIT1, and
+       an Ack or Nak that falls due
      - To DL_Active on an InitFC2 or UpdateFC DLLP, or on a TLP accepted
    * - DL_Active
      - From FC_INIT2

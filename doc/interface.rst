@@ -691,10 +691,11 @@ Resets
        ``fc_link_up`` may rise in any cycle after the release of ``rst_n``.
      - nothing
    * - FLR (``cfg.flr``)
-     - DMA requests, queued DMA and message TLPs not yet chosen for the link,
-       buffered inbound requests (credits returned), non-posted requests still
-       owed a target response, outstanding tags (retired into quarantine), the
-       completion log, the header log.
+     - DMA requests, queued DMA and message TLPs not yet chosen for the link
+       (up to four TLPs already chosen are still sent after the TLP in
+       progress), buffered inbound requests (credits returned), non-posted
+       requests still owed a target response, outstanding tags (retired into
+       quarantine), the completion log, the header log.
      - Link flow-control state, credits, completions already queued for
        transmission, and the completions of non-posted requests already
        answered by the target. All of these are sent.
