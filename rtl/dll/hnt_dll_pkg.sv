@@ -182,14 +182,14 @@ package hnt_dll_pkg;
     return cr;
   endfunction
 
-  // DLLP CRC16, polynomial 100Bh seeded with all ones, over DLLP bytes 0 to 3
-  // (byte 0 in bits 7:0, bit 0 of each byte first). The result is complemented
-  // and placed so that bits 7:0 are DLLP byte 4.
   // Ring lanes of a TLP of len_dw DWs, LCRC included
   function automatic logic [TlpLanesW-1:0] tlp_lanes(logic [TlpLenW-1:0] len_dw);
     return TlpLanesW'(len_dw[TlpLenW-1:3]) + TlpLanesW'(len_dw[2:0] != '0);
   endfunction
 
+  // DLLP CRC16, polynomial 100Bh seeded with all ones, over DLLP bytes 0 to 3
+  // (byte 0 in bits 7:0, bit 0 of each byte first). The result is complemented
+  // and placed so that bits 7:0 are DLLP byte 4.
   function automatic logic [15:0] dllp_crc16(logic [31:0] body);
     logic [15:0] crc;
     logic        feedback;
