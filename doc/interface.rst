@@ -610,11 +610,11 @@ The header log takes the first uncorrectable error with a header, including
 one handled as Advisory Non-Fatal (PCIe specification, section 6.2). Among
 errors of one cycle the lower source wins (receive parser, receive buffers,
 completer, completion check, completion timeout, transmit credits, in that
-order), and an error in the cycle of ``hdr_log_release`` can be logged. Each
-cycle sends at most one message of each type, and pending messages of one type
-are merged. Nothing is logged while the function is in reset. An error of a TLP
-received while the function is in reset may still pulse ``err_event`` and be
-reported by message.
+order). After ``hdr_log_release`` frees a held log, it takes the first such
+error that pulses ``err_event`` in a later cycle. Each cycle sends at most one
+message of each type, and pending messages of one type are merged. Nothing is
+logged while the function is in reset. An error of a TLP received while the
+function is in reset may still pulse ``err_event`` and be reported by message.
 
 Reconfiguration
 ---------------
