@@ -542,9 +542,9 @@ the whole design.
 Reset checks of the tops
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` at 1f207ca and by ``make synth-dll`` at 7163782. Slacks are in picoseconds at the
-slow corner, on the netlist after the buffering described under Reset timing of
-the tops.
+Measured by ``make synth`` at 1f207ca and by ``make synth-dll`` at 7163782.
+Slacks are in picoseconds at the slow corner, on the netlist after the
+buffering described under Reset timing of the tops.
 
 .. list-table::
    :header-rows: 1
