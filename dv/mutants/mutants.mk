@@ -1,10 +1,7 @@
 # MUTANTS
-.PHONY: mutants mutants-all
+# Every row of both tables runs.
+.PHONY: mutants
 
 mutants:
 	SIM_RUN=$(SIM_RUN) dv/mutants/run.sh $(BUILD)/mutants
 	BLOCK=dll SIM_RUN=$(SIM_RUN) dv/mutants/run.sh $(BUILD)/mutants-dll
-
-mutants-all:
-	SIM_RUN=$(SIM_RUN) dv/mutants/run.sh --all $(BUILD)/mutants
-	BLOCK=dll SIM_RUN=$(SIM_RUN) dv/mutants/run.sh --all $(BUILD)/mutants-dll

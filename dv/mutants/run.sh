@@ -4,15 +4,13 @@ cd "$(dirname "$0")/../.."
 export LC_ALL=C
 
 usage() {
-  echo "usage: SIM_RUN=... run.sh [--all] [--update] OUTDIR" >&2
+  echo "usage: SIM_RUN=... run.sh [--update] OUTDIR" >&2
   exit 2
 }
 
-all=0
 update=0
 while [ $# -gt 0 ]; do
   case $1 in
-    --all) all=1 ;;
     --update) update=1 ;;
     -*) usage ;;
     *) break ;;
@@ -29,13 +27,11 @@ esac
 case ${BLOCK:-tl} in
   tl)
     export TABLE=dv/mutants/table.tsv
-    enabled=dv/mutants/enabled_units.txt
     waivers=dv/mutants/waivers.txt
     test_lists="dv/unit/*/tests.txt dv/tests/tests.txt"
     ;;
   dll)
     export TABLE=dv/mutants/dll_table.tsv
-    enabled=dv/mutants/dll_enabled_units.txt
     waivers=dv/mutants/dll_waivers.txt
     test_lists="dv/dll/unit/*/tests.txt dv/dll/tests.txt dv/dll/tests_extra.txt"
     ;;
@@ -60,7 +56,6 @@ fail() {
 [ -n "${SIM_RUN:-}" ] && [ -x "$SIM_RUN" ] || fail "SIM_RUN does not name the simulator's runner"
 command -v slang >/dev/null || fail "slang is missing, so a build error cannot be told from a kill"
 [ -f "$TABLE" ] || fail "no table: draw it first"
-[ "$all" -eq 1 ] || [ -f "$enabled" ] || fail "no list of enabled units"
 
 waived=$(grep -v -E '^\s*(#|$)' "$waivers" 2>/dev/null || true)
 if [ -n "$waived" ]; then
@@ -70,17 +65,12 @@ if [ -n "$waived" ]; then
   fi
 fi
 
-if [ "$all" -eq 1 ]; then
-  ids=$(tail -n +2 "$TABLE" | cut -f1)
-else
-  ids=$(tail -n +2 "$TABLE" | awk -F '\t' 'NR == FNR { on[$1] = 1; next } on[$2] { print $1 }' \
-    <(grep -v -E '^\s*(#|$)' "$enabled") -)
-fi
-if [ -z "$ids" ]; then
-  echo "no enabled rows"
-  echo "0 killed, 0 survived"
-  exit 0
-fi
+# Every row of the table runs, and a waiver must name one of them.
+ids=$(tail -n +2 "$TABLE" | cut -f1)
+[ -n "$ids" ] || fail "the table has no rows"
+for id in $(cut -d ' ' -f1 <<<"$waived"); do
+  grep -q -x -F "$id" <<<"$ids" || fail "waiver $id names no row of the table"
+done
 
 rm -rf "$outdir"
 mkdir -p "$outdir"
@@ -229,10 +219,17 @@ killed=0
 survived=0
 equivalent=0
 gone=0
+waived_count=0
 bad=0
+stale=""
 for id in $ids; do
   result=$(cat "$outdir/$id.result" 2>/dev/null || printf '%s\t-\t-\tno-result\t-\t\n' "$id")
   verdict=$(cut -f4 <<<"$result")
+  # A waiver stands only for a survivor.
+  if [ "$verdict" != survived ] && grep -q -E "^$id\s" <<<"$waived"; then
+    stale="$stale $id"
+    bad=$((bad + 1))
+  fi
   case $verdict in
     killed) killed=$((killed + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
@@ -240,6 +237,7 @@ for id in $ids; do
     survived)
       survived=$((survived + 1))
       if grep -q -E "^$id\s" <<<"$waived"; then
+        waived_count=$((waived_count + 1))
         result="$result (waived)"
         printf '%s\n' "$id" >>"$outdir/waived.list"
       else
@@ -253,10 +251,13 @@ done
 for test in $broken; do
   echo "baseline failed: $test"
 done
+for id in $stale; do
+  echo "waiver of $id stands for a row that did not survive"
+done
 echo
 tail -n +2 "$TABLE" | cut -f1,2 | while IFS=$'\t' read -r id unit; do
   [ -f "$outdir/$id.result" ] && cut -f2,4 "$outdir/$id.result"
-done | sort | uniq -c | awk '{ printf "%-14s %-14s %d\n", $2, $3, $1 }'
+done | sort | uniq -c | awk '{ printf "%-18s %-12s %d\n", $2, $3, $1 }'
 
 if [ "$update" -eq 1 ]; then
   awk -F '\t' -v OFS='\t' -v dir="$outdir" '
@@ -272,6 +273,8 @@ if [ "$update" -eq 1 ]; then
     { print }' <(cat "$outdir/waived.list" 2>/dev/null) "$TABLE" >"$TABLE.new" && mv "$TABLE.new" "$TABLE"
 fi
 
+rows=$(wc -w <<<"$ids")
+echo "$TABLE: $rows rows, $killed killed, $equivalent equivalent, $survived survived ($waived_count waived), $gone gone"
 echo "$equivalent equivalent, $gone gone"
 echo "$killed killed, $survived survived"
 [ "$bad" -eq 0 ]
