@@ -3,7 +3,8 @@ module tb_hnt_dll_tx_mux;
   import hnt_dll_pkg::*;
 
   localparam int FcBound = 64;  // ready cycles an UpdateFC that is not required may wait
-  localparam int FcAgeMin = 8;  // an UpdateFC may move ahead of TLPs after this many
+  localparam int FcAgeLimit = 32;  // age at which an ordinary UpdateFC moves up
+  localparam int FcStartRoom = 54;  // beats a start may take ahead of a new UpdateFC
 
   // DUT SIGNALS
   logic                                      clk;
@@ -79,7 +80,9 @@ module tb_hnt_dll_tx_mux;
   int     urgent_pct;
   int     feat_pct;
   int     cycles;
+  int     min_len_dw;
   int     max_len_dw;
+  int     min_boundary;
 
   task automatic fail(string msg);
     errors++;
@@ -140,7 +143,7 @@ module tb_hnt_dll_tx_mux;
     if (src_queue.size() > 12 || $urandom_range(99) >= tlp_pct) begin
       return;
     end
-    len_dw = $urandom_range(4, max_len_dw);
+    len_dw = $urandom_range(min_len_dw, max_len_dw);
     count  = (len_dw + 7) / 8;
     replay = (src_replay.size() > 0) ? src_replay[$] : 1'b0;
     if ($urandom_range(9) == 0) begin
@@ -191,7 +194,7 @@ module tb_hnt_dll_tx_mux;
 
   // REFERENCE CHOICE
   // The lane kinds of a beat from the inputs of its load cycle, lane 0
-  // first. fc_early lets an UpdateFC that is not required go ahead of TLPs.
+  // first. fc_moved_up ranks an ordinary UpdateFC with the required ones.
   typedef enum int {
     KindNone,
     KindTlp,
@@ -206,7 +209,7 @@ module tb_hnt_dll_tx_mux;
     int    taken;
   } choice_t;
 
-  function automatic choice_t reference(bit open, bit fc_early);
+  function automatic choice_t reference(bit open, bit fc_moved_up);
     choice_t choice;
     bit      acknak_left;
     bit      fc_left;
@@ -216,7 +219,7 @@ module tb_hnt_dll_tx_mux;
     acknak_left  = ack_due || nak_due;
     fc_left      = fc_valid;
     feat_left    = feat_valid;
-    fc_first     = fc_valid && (fc_urgent || fc_early);
+    fc_first     = fc_valid && (fc_urgent || fc_moved_up);
     next_slot    = 0;
     choice.taken = 0;
     for (int lane = 0; lane < DllLanes; lane++) begin
@@ -333,31 +336,45 @@ module tb_hnt_dll_tx_mux;
   // CYCLE
   bit                   open;  // a TLP is open on the PHY port after the last load
   beat_t                expect_beat;
-  beat_t                other_beat;
   bit                   expect_valid;  // a load happened at the last edge
-  bit                   other_ok;
   int                   fc_wait;  // ready cycles the UpdateFC has waited after the TLP in progress
-  int                   fc_age;  // ready cycles since its request
+  int                   fc_age;  // ready cycles since its request, saturating
   bit                   fc_blocked;  // the TLP in progress at its request has not ended
-  bit                   fc_follows;  // the UpdateFC before was taken in the last cycle
   int                   sent_tlp_lanes;
   int                   sent_dllps;
   int                   fc_early_count;
+  int                   boundary_offered;
+  int                   boundary_decided;
   bit                   held;
   logic  [DllDataW-1:0] held_data;
 
-  function automatic bit long_start_offered();
+  // UPDATEFC RANK
+  // The room is the beats an offered start may still take ahead of the
+  // UpdateFC. A start whose len_dw / 16 reaches it moves the UpdateFC up.
+  function automatic int fc_room();
+    return FcStartRoom - fc_age;
+  endfunction
+
+  // Longest offered start in beats (len_dw / 16), or -1 with none offered
+  function automatic int longest_start();
+    int beats;
+    beats = -1;
     for (int slot = 0; slot < DllLanes; slot++) begin
-      if (tlp_valid[slot] && tlp_lane[slot].sop && int'(tlp_lane[slot].len_dw) / 16 + fc_age >= 40) begin
-        return 1'b1;
+      if (tlp_valid[slot] && tlp_lane[slot].sop && int'(tlp_lane[slot].len_dw) / 16 > beats) begin
+        beats = int'(tlp_lane[slot].len_dw) / 16;
       end
     end
-    return 1'b0;
+    return beats;
+  endfunction
+
+  function automatic bit fc_moved_up();
+    return fc_valid && (fc_age >= FcAgeLimit || longest_start() >= fc_room());
   endfunction
 
   task automatic step();
     choice_t                choice;
-    choice_t                early;
+    choice_t                normal;
+    bit                     moved_up;
     bit                     load;
     bit                     acknak_pulse;
     bit                     nak_win;
@@ -370,7 +387,7 @@ module tb_hnt_dll_tx_mux;
     @(negedge clk);
     cycle++;
     if (expect_valid) begin
-      if (!beat_matches(expect_beat) && !(other_ok && beat_matches(other_beat))) begin
+      if (!beat_matches(expect_beat)) begin
         fail("PHY beat differs from the transmit priority or the lane contents");
       end
     end else if (held && phy_tx_valid && phy_tx_data !== held_data) begin
@@ -390,18 +407,13 @@ module tb_hnt_dll_tx_mux;
     if ($urandom_range(3) == 0) begin
       acknak_seq = SeqW'($urandom());
     end
-    // an UpdateFC right behind the one taken keeps its age
     if (!fc_valid && $urandom_range(99) < fc_pct) begin
       fc_valid   = 1'b1;
       fc_body    = $urandom();
       fc_urgent  = $urandom_range(99) < urgent_pct;
       fc_wait    = 0;
       fc_blocked = open;
-      if (!fc_follows) begin
-        fc_age = 0;
-      end
     end
-    fc_follows = 1'b0;
     if (!feat_valid && $urandom_range(99) < feat_pct) begin
       feat_valid = 1'b1;
       feat_body  = $urandom();
@@ -411,59 +423,63 @@ module tb_hnt_dll_tx_mux;
 
     // Reference and handshakes of this cycle
     load = !phy_tx_valid || phy_tx_ready;
-    choice = reference(open, 1'b0);
-    early = reference(open, 1'b1);
-    // An UpdateFC may also go ahead of a start that would end past its bound
-    other_ok = fc_valid && !fc_urgent && (fc_age >= FcAgeMin || long_start_offered());
+    moved_up = fc_moved_up();
+    choice = reference(open, moved_up);
+    normal = reference(open, 1'b0);
     expect_valid = load;
     held = !load;
     held_data = phy_tx_data;
     if (load) begin
-      choice_t used;
       expect_beat = beat_of(choice);
-      other_beat = beat_of(early);
-      used = choice;
-      if (other_ok && fc_taken && tlp_take === take_bits(
-              early.taken
-          ) && (early.kind[0] == KindFc || early.kind[1] == KindFc)) begin
-        used = early;
+      if (!fc_urgent && choice.taken < normal.taken) begin
         fc_early_count++;
       end
-      if (tlp_take !== (used.taken == 0 ? 2'b00 : used.taken == 1 ? 2'b01 : 2'b11)) begin
+
+      // Boundary starts: the longest offered start's len_dw / 16 equals the
+      // room, so only the equality moves the UpdateFC up.
+      if (fc_valid && !fc_urgent && fc_age < FcAgeLimit && longest_start() == fc_room()) begin
+        boundary_offered++;
+        if (choice.kind != normal.kind) begin
+          boundary_decided++;
+        end
+      end
+
+      if (tlp_take !== take_bits(choice.taken)) begin
         fail($sformatf(
-             "tlp_take %b, expected %0d slots (fc_age %0d, room %0d, sop %b len %0d %0d, open %0d)",
+             "tlp_take %b, expected %0d slots (fc_age %0d, room %0d, sop %b len %0d %0d, open %0d, moved up %0d)",
              tlp_take,
-             used.taken,
+             choice.taken,
              fc_age,
-             dut.fc_room_q,
+             fc_room(),
              {
                tlp_lane[1].sop, tlp_lane[0].sop
              },
              tlp_lane[0].len_dw,
              tlp_lane[1].len_dw,
-             open
+             open,
+             moved_up
              ));
       end
-      acknak_pulse = used.kind[0] == KindAckNak || used.kind[1] == KindAckNak;
+      acknak_pulse = choice.kind[0] == KindAckNak || choice.kind[1] == KindAckNak;
       nak_win = nak_due;
       if (ack_sent !== (acknak_pulse && !nak_win) || nak_sent !== (acknak_pulse && nak_win)) begin
         fail("ack_sent or nak_sent does not match the Ack/Nak lane");
       end
-      if (fc_taken !== (used.kind[0] == KindFc || used.kind[1] == KindFc)) begin
+      if (fc_taken !== (choice.kind[0] == KindFc || choice.kind[1] == KindFc)) begin
         fail("fc_taken does not match the UpdateFC lane");
       end
-      if (feat_taken !== (used.kind[0] == KindFeat || used.kind[1] == KindFeat)) begin
+      if (feat_taken !== (choice.kind[0] == KindFeat || choice.kind[1] == KindFeat)) begin
         fail("feat_taken does not match the Feature lane");
       end
       for (int lane = 0; lane < DllLanes; lane++) begin
-        if (used.kind[lane] == KindTlp) begin
-          open = !tlp_lane[used.slot[lane]].eop;
+        if (choice.kind[lane] == KindTlp) begin
+          open = !tlp_lane[choice.slot[lane]].eop;
           sent_tlp_lanes++;
-        end else if (used.kind[lane] != KindNone) begin
+        end else if (choice.kind[lane] != KindNone) begin
           sent_dllps++;
         end
       end
-      if (open && !tlp_valid[0] && used.taken == 0) begin
+      if (open && !tlp_valid[0] && choice.taken == 0) begin
         fail("TLP open with no lane offered");
       end
     end else if (tlp_take !== 2'b00 || ack_sent || nak_sent || fc_taken || feat_taken) begin
@@ -474,8 +490,13 @@ module tb_hnt_dll_tx_mux;
     if (!open) begin
       fc_blocked = 1'b0;
     end
-    // the age runs while any UpdateFC is offered, as one update request
-    if (fc_valid && phy_tx_ready) begin
+
+    // UpdateFC age at the edge
+    // It clears only while no UpdateFC is offered, so the UpdateFCs of one
+    // update request that follow without an idle cycle share one age.
+    if (!fc_valid) begin
+      fc_age = 0;
+    end else if (phy_tx_ready && fc_age < FcAgeLimit) begin
       fc_age++;
     end
     if (fc_valid && !fc_urgent && !fc_taken && phy_tx_ready) begin
@@ -505,10 +526,7 @@ module tb_hnt_dll_tx_mux;
       ack_due = 1'b0;
       nak_due = 1'b0;
     end
-    if (fc_seen) begin
-      fc_valid   = 1'b0;
-      fc_follows = 1'b1;
-    end
+    if (fc_seen) fc_valid = 1'b0;
     if (feat_seen) feat_valid = 1'b0;
   endtask
 
@@ -546,6 +564,7 @@ module tb_hnt_dll_tx_mux;
     expect_valid = 1'b0;
     held         = 1'b0;
     fc_wait      = 0;
+    fc_age       = 0;
   endtask
 
   initial begin
@@ -558,11 +577,12 @@ module tb_hnt_dll_tx_mux;
     held = 1'b0;
     fc_wait = 0;
     fc_age = 0;
-    fc_follows = 1'b0;
     fc_blocked = 1'b0;
     sent_tlp_lanes = 0;
     sent_dllps = 0;
     fc_early_count = 0;
+    boundary_offered = 0;
+    boundary_decided = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 75;
     if (!$value$plusargs("tlp_pct=%d", tlp_pct)) tlp_pct = 40;
@@ -571,7 +591,9 @@ module tb_hnt_dll_tx_mux;
     if (!$value$plusargs("urgent_pct=%d", urgent_pct)) urgent_pct = 30;
     if (!$value$plusargs("feat_pct=%d", feat_pct)) feat_pct = 3;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("min_len_dw=%d", min_len_dw)) min_len_dw = 4;
     if (!$value$plusargs("max_len_dw=%d", max_len_dw)) max_len_dw = 48;
+    if (!$value$plusargs("min_boundary=%d", min_boundary)) min_boundary = 0;
     quiet();
     link_reset = 1'b0;
     rst_n = 1'b0;
@@ -594,8 +616,14 @@ module tb_hnt_dll_tx_mux;
 
     $display("%0d TLP lanes and %0d DLLPs sent, %0d UpdateFCs ahead of TLPs", sent_tlp_lanes,
              sent_dllps, fc_early_count);
+    $display("%0d boundary starts (len_dw / 16 equal to the room) offered, %0d changed the beat",
+             boundary_offered, boundary_decided);
     if (sent_tlp_lanes == 0 || sent_dllps == 0) begin
       fail("no traffic");
+    end
+    if (boundary_decided < min_boundary) begin
+      fail($sformatf(
+           "%0d boundary starts changed the beat, %0d required", boundary_decided, min_boundary));
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
