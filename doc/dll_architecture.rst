@@ -916,8 +916,32 @@ ready and link resets. A reference choice written from the transmit
 priority predicts every beat, and the testbench checks the beat, every
 handshake pulse, the held beat under ready low, and the 64-cycle bound of an
 ordinary UpdateFC. DLLP lanes are compared with a bit-serial CRC16 written
-in the testbench. The six tests of ``tests.txt`` pass (two of them with TLPs up to 1,030 DWs), and Verilator line
-coverage over them is 100% of the lines that carry points.
+in the testbench.
+
+The reference moves an ordinary UpdateFC up to the required rank by the
+rule of the lane choice, with an age and a room of its own kept from the
+inputs. The age counts ready cycles while ``fc_valid_i`` is high and
+saturates at 32. It clears in every cycle with ``fc_valid_i`` low and at
+link reset. The room is 54 less the age. The UpdateFC moves up at an age of
+32, or when a start offered in either slot has a ``len_dw / 16`` equal to
+the room or above it. Only that choice is accepted for the beat and the
+handshakes.
+
+A start whose ``len_dw / 16`` equals the room is the boundary case. Every
+test prints how many were offered and how many of them changed the beat,
+and ``+min_boundary=N`` fails a test in which fewer than N beats changed.
+``tx_mux_fc_long_start_1`` offers TLPs of 400 to 480 DWs, requests ordinary
+UpdateFCs in half of the cycles that have none, and keeps ready high in 95%
+of cycles. An UpdateFC requested during one TLP then often has a room equal
+to the next start's ``len_dw / 16``. The test needs at least one such beat,
+and its run in ``make test-dll`` had 87.
+
+The seven tests of ``tests.txt`` pass in ``make test-dll`` (two of them with
+TLPs up to 1,030 DWs). Verilator line coverage over them is 100% of the
+lines that carry points (121 of 121). No make target covers the DLL units,
+so the figure is the annotation summary of ``dv/coverage/run_coverage.sh``
+run on this list. The report step of that script reads Huntite-TL's RTL and
+fails on this list.
 
 Receive check (hnt_dll_rx_check)
 --------------------------------
