@@ -75,8 +75,21 @@ module tb_hnt_dll_fc;
   int rst_permil = 0;  // rst_n chance per 10,000 cycles
   int rst_left = 0;
   int resets = 0;
+  int direct_pct = 0;  // links with a direct reset
   int errors = 0;
   int checks = 0;
+
+  // Direct resets, with link_reset low and the state input held
+  bit direct_reset = 1'b0;  // the present rst_n is one
+  hnt_dll_state_e direct_at = DlInactive;  // state of the next one, DlInactive for none
+  int direct_wait = 0;  // cycles in that state before it
+  int direct_hold = 0;  // cycles left in FC_INIT2 or DL_Active before link down
+  bit direct_watch = 1'b0;  // no InitFC recorded yet since a direct reset in FC_INIT1
+  int direct_resets = 0;
+  int direct_in_init1 = 0;
+  int direct_in_init2 = 0;
+  int direct_in_active = 0;
+  int direct_recorded = 0;  // direct resets followed by a recorded InitFC
 
   // REFERENCE STATE
   int cyc = 0;
@@ -254,6 +267,21 @@ module tb_hnt_dll_fc;
     errors++;
   endtask
 
+  // Reference state into one cycle of the history
+  task automatic hist_write(int idx);
+    for (int t = 0; t < Types; t++) begin
+      hist_lim_h[idx][t]  = part_lim_h[t];
+      hist_lim_d[idx][t]  = part_lim_d[t];
+      hist_inf_h[idx][t]  = inf_h[t];
+      hist_inf_d[idx][t]  = inf_d[t];
+      hist_code_h[idx][t] = code_h[t];
+      hist_code_d[idx][t] = code_d[t];
+      hist_rec[idx][t]    = recorded[t];
+      hist_cons_h[idx][t] = cons_h[t];
+      hist_cons_d[idx][t] = cons_d[t];
+    end
+  endtask
+
   // CHECKS AND REFERENCE, ONE CALL PER CYCLE
   task automatic step();
     int now;
@@ -294,6 +322,8 @@ module tb_hnt_dll_fc;
       return;
     end
 
+    if (link_reset) direct_watch = 1'b0;
+
     // DLLPs of this cycle against the consumed count left by earlier cycles. Every
     // InitFC of a type not recorded before this cycle is checked, and the first good
     // one is recorded.
@@ -315,6 +345,8 @@ module tb_hnt_dll_fc;
         if (bad) begin
           err_expect = 1'b1;
         end else if (!recorded[t]) begin
+          if (direct_watch) direct_recorded++;
+          direct_watch  = 1'b0;
           recorded[t]   = 1'b1;
           part_lim_h[t] = h;
           part_lim_d[t] = d;
@@ -356,17 +388,7 @@ module tb_hnt_dll_fc;
       end
     end
 
-    for (int t = 0; t < Types; t++) begin
-      hist_lim_h[now][t]  = part_lim_h[t];
-      hist_lim_d[now][t]  = part_lim_d[t];
-      hist_inf_h[now][t]  = inf_h[t];
-      hist_inf_d[now][t]  = inf_d[t];
-      hist_code_h[now][t] = code_h[t];
-      hist_code_d[now][t] = code_d[t];
-      hist_rec[now][t]    = recorded[t];
-      hist_cons_h[now][t] = cons_h[t];
-      hist_cons_d[now][t] = cons_d[t];
-    end
+    hist_write(now);
     hist_err[now]   = err_expect;
     hist_valid[now] = !link_reset;
     hist_alloc[now] = fc_alloc;
@@ -385,12 +407,17 @@ module tb_hnt_dll_fc;
     if (err_fc_protocol) err_seen++;
     checks++;
 
-    // fi1_done three cycles after the last InitFC recorded
-    if (state == DlInit1 && hist_valid[(cyc+Hist-3)%Hist]) begin
+    // fi1_done three cycles after the last InitFC recorded, and never while a
+    // type is not recorded
+    if (hist_valid[(cyc+Hist-3)%Hist]) begin
       bit all_rec;
       all_rec = hist_rec[(cyc + Hist - 3) % Hist][0] && hist_rec[(cyc + Hist - 3) % Hist][1]
                 && hist_rec[(cyc + Hist - 3) % Hist][2];
-      if (fi1_done != all_rec) fail($sformatf("fi1_done %0b, expected %0b", fi1_done, all_rec));
+      if (state == DlInit1 && fi1_done != all_rec) begin
+        fail($sformatf("fi1_done %0b, expected %0b", fi1_done, all_rec));
+      end else if (fi1_done && !all_rec) begin
+        fail($sformatf("fi1_done in %s with a type not recorded", state.name()));
+      end
     end
 
     // TL limits: limits of three cycles ago, consumed of two
@@ -797,54 +824,144 @@ module tb_hnt_dll_fc;
     return ((limit - (consumed + need)) & mask(width)) <= (1 << (width - 1));
   endfunction
 
+  // The next direct reset of this link: in which state and after how many
+  // cycles in it
+  task automatic direct_schedule();
+    int pick;
+    direct_at = DlInactive;
+    if ($urandom_range(0, 99) >= direct_pct) return;
+    pick = $urandom_range(0, 9);
+    if (pick < 6) begin
+      direct_at   = DlInit1;
+      direct_wait = $urandom_range(0, 4);
+    end else if (pick < 8) begin
+      direct_at   = DlInit2;
+      direct_wait = $urandom_range(0, 2);
+    end else begin
+      direct_at   = DlActive;
+      direct_wait = $urandom_range(0, 400);
+    end
+  endtask
+
+  // rst_n with link_reset low. The unit then holds the state of a link
+  // reset, so the reference, the partner and the TL model start a link, and
+  // the pipeline history is that of a link that has seen nothing.
+  task automatic direct_assert();
+    rst_n        = 1'b0;
+    rst_left     = $urandom_range(1, 3);
+    direct_reset = 1'b1;
+    direct_at    = DlInactive;
+    direct_watch = 1'b0;
+    direct_resets++;
+    if (state == DlInit1) direct_in_init1++;
+    else if (state == DlInit2) direct_in_init2++;
+    else direct_in_active++;
+    new_link();
+    for (int t = 0; t < Types; t++) begin
+      adv_h[t]     = 0;
+      adv_d[t]     = 0;
+      adv_h_new[t] = 0;
+      adv_d_new[t] = 0;
+      adv_h_old[t] = 0;
+      adv_d_old[t] = 0;
+      rx_h_new[t]  = 0;
+      rx_d_new[t]  = 0;
+      rx_h_old[t]  = 0;
+      rx_d_old[t]  = 0;
+      read_h[t]    = 0;
+      read_d[t]    = 0;
+    end
+    fast_due = -1;
+    for (int i = 0; i < Hist; i++) begin
+      hist_write(i);
+      hist_valid[i] = 1'b0;
+      hist_err[i]   = 1'b0;
+    end
+  endtask
+
+  // Out of a direct reset the partner goes on with InitFC1 in FC_INIT1,
+  // where a further direct reset may come. In FC_INIT2 and DL_Active the
+  // unit has nothing recorded, and the link goes down after a few cycles.
+  task automatic direct_release();
+    direct_reset = 1'b0;
+    if (state == DlInit1 || state == DlInit2) begin
+      for (int t = 0; t < Types; t++) init_seen_at[t] = cyc;
+    end
+    if (state == DlInit1) begin
+      direct_watch = 1'b1;
+      direct_schedule();
+    end else begin
+      direct_hold = $urandom_range(2, 40);
+    end
+  endtask
+
   task automatic drive();
-    // rst_n of the unit alone, with the link state reset with it
+    // rst_n of the unit alone, with the link state reset with it or, for a
+    // direct reset, held as it is
     if (rst_left > 0) begin
       rst_left--;
       // An update request in the first cycle after the reset
       if (rst_left == 0) begin
         rst_n         = 1'b1;
         tl_alloc_h[0] = (tl_alloc_h[0] + 1) & mask(FcHdrW);
+        if (direct_reset) direct_release();
       end
     end else if (state != DlInactive && $urandom_range(0, 9999) < rst_permil) begin
-      rst_n    = 1'b0;
-      rst_left = $urandom_range(1, 3);
+      rst_n        = 1'b0;
+      rst_left     = $urandom_range(1, 3);
+      direct_reset = 1'b0;
       resets++;
+    end else if (direct_at != DlInactive && state == direct_at && direct_hold == 0) begin
+      if (direct_wait > 0) direct_wait--;
+      else direct_assert();
     end
-    if (!rst_n) begin
+    if (!rst_n && !direct_reset) begin
       state      = DlInactive;
       state_hold = 0;
     end
 
-    // Link state, as the control unit moves it
+    // Link state, as the control unit moves it. A direct reset in FC_INIT2 or
+    // DL_Active stays there for a while and ends with link down.
     state_prev = state;
     state_hold++;
-    case (state)
-      DlInactive: begin
-        if (state_hold > 3 && rst_n) begin
-          scaled_fc = ($urandom_range(0, 99) < scaled_pct);
-          new_link();
-          state      = DlInit1;
-          state_hold = 0;
-        end
+    if (!rst_n) begin
+      direct_hold = 0;
+    end else if (direct_hold > 0) begin
+      direct_hold--;
+      if (direct_hold == 0) begin
+        state      = DlInactive;
+        state_hold = 0;
       end
-      DlInit1: begin
-        if (fi1_seen) begin
-          state      = DlInit2;
-          state_hold = 0;
+    end else begin
+      case (state)
+        DlInactive: begin
+          if (state_hold > 3) begin
+            scaled_fc = ($urandom_range(0, 99) < scaled_pct);
+            new_link();
+            if (direct_pct > 0) direct_schedule();
+            state      = DlInit1;
+            state_hold = 0;
+          end
         end
-      end
-      DlInit2: begin
-        if (state_hold > $urandom_range(2, init2_hold)) begin
-          state      = DlActive;
-          state_hold = 0;
+        DlInit1: begin
+          if (fi1_seen) begin
+            state      = DlInit2;
+            state_hold = 0;
+          end
         end
-      end
-      default: ;
-    endcase
-    if (state != DlInactive && $urandom_range(0, 9999) < down_permil) begin
-      state      = DlInactive;
-      state_hold = 0;
+        DlInit2: begin
+          if (state_hold > $urandom_range(2, init2_hold)) begin
+            state      = DlActive;
+            state_hold = 0;
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (rst_n && state != DlInactive && $urandom_range(0, 9999) < down_permil) begin
+      state       = DlInactive;
+      state_hold  = 0;
+      direct_hold = 0;
     end
     if (state == DlInactive) scaled_fc = 1'b0;
     link_reset = (state == DlInactive);
@@ -868,7 +985,7 @@ module tb_hnt_dll_fc;
     // TL starts within the strobed limits
     cons_valid = '0;
     cons       = '0;
-    if (state == DlActive && tl_limit_seen) begin
+    if (state == DlActive && tl_limit_seen && direct_hold == 0) begin
       for (int lane = 0; lane < DllLanes; lane++) begin
         int t;
         int need;
@@ -981,6 +1098,7 @@ module tb_hnt_dll_fc;
     void'($value$plusargs("quiet=%d", quiet));
     void'($value$plusargs("init2=%d", init2_hold));
     void'($value$plusargs("rst=%d", rst_permil));
+    void'($value$plusargs("rstdirect=%d", direct_pct));
     if (quiet != 0) begin
       rx_pct  = 0;
       tlp_pct = 0;
@@ -1047,6 +1165,15 @@ module tb_hnt_dll_fc;
     if (strobes == 0 || updates_seen == 0) begin
       $error("no limit strobe or no UpdateFC in the run");
       errors++;
+    end
+    if (direct_pct > 0) begin
+      $display(
+          "FIGURE fc direct_resets=%0d in_init1=%0d in_init2=%0d in_active=%0d followed_by_initfc=%0d",
+          direct_resets, direct_in_init1, direct_in_init2, direct_in_active, direct_recorded);
+      if (direct_recorded == 0) begin
+        $error("no direct reset was followed by a recorded InitFC");
+        errors++;
+      end
     end
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
