@@ -1448,6 +1448,17 @@ bounds, and resets of the unit in mid-traffic with an update request in the
 first cycle after them. Runs are long enough for the consumed counts to wrap
 at 12 and 16 bits.
 
+``dll_fc_reset_direct_1`` also resets the unit with ``link_reset_i`` low and
+the state input held in FC_INIT1, FC_INIT2 or DL_Active, which cannot happen
+inside the block, where ``link_reset_i`` is high from ``rst_n`` on. The
+reference then expects the state of a link that has just started, with no
+type recorded. After a reset in FC_INIT1 the partner goes on sending InitFC1
+DLLPs, and the test fails unless at least one such reset is followed by a
+recorded InitFC. After a reset in FC_INIT2 or DL_Active the link goes down
+within 40 cycles, because the control unit never returns from DL_Up to
+FC_INIT1. In every state ``fi1_done`` must stay low while a type is not
+recorded.
+
 Data link control (hnt_dll_ctl)
 -------------------------------
 
