@@ -216,6 +216,43 @@ machine with a load average near 45.
 The script ``dv/mutants/m33.eqy`` compares ``hnt_msg_err`` with its mutated
 copy, with memories mapped to registers and the whole unit in one partition.
 
+The script ``dv/mutants/m05.eqy`` compares ``hnt_msg_err`` with its mutated
+copy, in which the message beat defaults to ones instead of zeros. The beat
+carries the 4-DW header and at most one data DW, and ``eop_dw`` is 3 or 4, so
+only the data DWs after the end DW keep the default. The Huntite-TL
+interface specification (DLL transmit) gives a TLP's DWs up to its end DW a
+meaning and the DWs after it none. Both sides are wrapped in
+``hnt_msg_err_qualified`` (``dv/mutants/hnt_msg_err_qualified.sv``) and
+flattened, with memories mapped to registers, and the wrapper's outputs are
+compared as a valid beat is read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Compared
+   * - ``msg_beat_o``
+     - ``sop``, ``eop``, ``eop_dw`` and the data DWs up to ``eop_dw`` (every
+       DW of a beat with ``eop`` low), only while ``msg_valid_o`` is high
+   * - ``msg_valid_o``, ``msg_meta_o``, ``msg_tx_ready_o``, ``msg_accept_o``,
+       ``msg_wait_o``, ``msg_rx_valid_o``, ``msg_rx_o``, ``rx_msg_ready_o``,
+       ``cfg_adopted_o``, ``err_event_o``, ``err_advisory_o``,
+       ``hdr_log_valid_o``, ``hdr_log_o``, ``hdr_log_type_o``, ``fn_idle_o``
+     - in every cycle
+
+The unit's own ports are left unmatched, since they only repeat the wrapper's,
+and each wide output and register is one partition, which leaves 56
+partitions. Induction closes each of them within seconds except the header log
+candidate (``cand_hdr``), a priority mux over the error sources, on which it
+took about five minutes and PDR alone about six. That partition goes straight
+to ABC, where ``dc2`` merges the identical logic of both sides before PDR, and
+PDR stays the fallback for the others. We ran the proof by hand from a copy
+made as the runner makes it, with four jobs, on the design of commit
+``ff8ec10``. It closed in 15 s of wall time (35 s of processor time) on 8
+cores at a load average near 2.5. As a check of the script, the same proof was
+run once with ``eop_dw`` raised to 5 for a message with data, and once with
+data DW 3 set to ones. Both failed on the partition of ``msg_beat_o``.
+
 Results
 -------
 
