@@ -763,7 +763,7 @@ the proofs, tests and mutants in the table below.
      - Both pass
    * - Mutants of the arbiter (m26, m27, m35), whose rows follow the moved
        lines
-     - ``dv/mutants/run.sh`` with only ``hnt_tx_arb`` enabled
+     - ``dv/mutants/run.sh`` on the arbiter's rows alone
      - All three killed
 
 Simulation
