@@ -216,6 +216,24 @@ machine with a load average near 45.
 The script ``dv/mutants/m33.eqy`` compares ``hnt_msg_err`` with its mutated
 copy, with memories mapped to registers and the whole unit in one partition.
 
+The script ``dv/mutants/d12.eqy`` compares ``hnt_dll_replay`` with its
+mutated copy, in which the bank data of ``hnt_dll_replay_lanes`` defaults to
+ones. A bank FIFO writes its memory only under push, and a bank without a lane
+in the cycle is not pushed. The whole replay unit is read, so the lane unit is
+checked at both sets of parameters it is given there (``u_new`` and
+``u_queue``). The Ack/Nak unit, the ring and the record RAMs are unchanged,
+so they are black boxes on both sides. The FIFO memories are mapped to
+registers after ``opt_reduce`` has folded their write enable, which gives one
+register per word, and the words are matched by name. ``bank_in``,
+``bank_push`` and the FIFOs' push and input ports are left unmatched, so that
+the data and the push that guards it stay in one partition. Each bank FIFO is
+one partition, each lane unit's own logic is one and the rest of the unit is
+one, so the proof has 11 partitions instead of one for each bit of the FIFO
+words. Every partition closes by induction of length 1. Run by hand with four
+jobs at commit ``a0d9dc1``, from a copy made as the runner makes it, it took
+175 s of wall time (621 s of processor time) on 8 cores whose load average
+was near 1.3 before the run.
+
 Results
 -------
 
