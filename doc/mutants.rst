@@ -6,9 +6,11 @@ RTL and checking that the test named for each fault fails. The faults are
 deliberate test bugs. Each one is applied to a copy of ``rtl/`` under
 ``build/mutants/``, and the product sources are never changed.
 
-There are 30 rows, kept in ``dv/mutants/table.tsv``. The table is committed
-before any run. A row leaves it only when it does not build or its line is
-gone, and later draws only add rows.
+Huntite-TL's table, ``dv/mutants/table.tsv``, holds the 30 rows drawn for it
+and one row added later (m36, which brings back the fault of a survivor that
+had left, see below). The table is committed before any run. A row leaves it
+only when it does not build or its line is gone, and later draws only add
+rows.
 
 Drawing the rows
 ----------------
@@ -103,11 +105,10 @@ Table columns
 Running
 -------
 
-``make mutants`` runs the rows of the units listed in
-``dv/mutants/enabled_units.txt``, which lists every unit, and is part of
-``make ci``. ``make mutants-all`` runs every row. ``dv/mutants/run.sh`` does
-the work, with as many rows at a time as the machine has cores (``JOBS``),
-and each proof with four solver jobs (``PROOF_JOBS``):
+``make mutants`` runs every row of both tables and is part of ``make ci``.
+``dv/mutants/run.sh`` does the work, with as many rows at a time as the
+machine has cores (``JOBS``), and each proof with four solver jobs
+(``PROOF_JOBS``):
 
 #. Every test named by a selected row is first run on an unchanged copy. A
    test that fails there kills nothing, so its rows are reported as
@@ -157,16 +158,22 @@ The results are:
      - the test fails without the fault
 
 The run prints one line per row (with the line used, when the text had
-moved), the counts per unit and the lines ``N equivalent, N gone`` and
-``N killed, N survived``. It fails when any selected row survived without a
-waiver or ended in anything other than ``killed``, ``equivalent`` or
-``gone``. A ``gone`` row is printed so that it can be taken out of the table
+moved), the counts per unit, one line with the table's counts (rows, killed,
+equivalent, survived with the waived among them, gone) and the lines
+``N equivalent, N gone`` and ``N killed, N survived``. It fails when any row
+survived without a waiver or ended in anything other than ``killed``,
+``equivalent`` or ``gone``, when a waiver names no row of the table, and when
+a waived row did not survive, so a waiver that is no longer needed must be
+taken out. A ``gone`` row is printed so that it can be taken out of the table
 and replaced with ``draw.sh --add``. ``run.sh --update`` also writes the
 results into the status column, with ``waived`` for a waived survivor.
 
 A survivor gets a new test that kills it, or a proof with eqy or mcy that the
-fault is equivalent. At most two survivors may instead be waived in
-``dv/mutants/waivers.txt``, one line each with the row id and the reason.
+fault is equivalent. At most two rows of a table may instead be waived, in
+``dv/mutants/waivers.txt`` and ``dv/mutants/dll_waivers.txt``, one line each
+with the row id and the reason. A survivor whose row leaves the table because
+its line is gone comes back as a new row with the same fault on the line that
+now does that job.
 
 Equivalence proof
 -----------------
@@ -279,31 +286,44 @@ error, which fails the run as well.
 Results
 -------
 
-The latest run is that of ``make mutants`` inside the CI run on a clean
-clone of commit ``cef0611``, whose RTL is that of the release, with the
-target's defaults. It passed in 369 s under a load of about 20, with the same
-result as the full run below (26 killed, 3 equivalent, m05 survived and
-waived), and the rows carry its line numbers. The arbiter's rows m26 and m27
-and the request unit's m28 to m30 had moved with the split of those units
-(m26 to ``hnt_tx_arb_drain.sv``, m28 to ``hnt_tx_req_split.sv``).
+The latest full run is ``dv/mutants/run.sh --update`` on both tables at
+commit ``1cee295``, which is what ``make mutants`` runs with the status column
+written back. It used the target's defaults (8 rows at once, four solver jobs
+per proof, 1,800 s per proof) on 8 cores at a load average near 3, and took
+368 s for Huntite-TL's table and 241 s for the DLL's. Both passed:
 
-The last full run before that, ``make mutants`` with ``JOBS=4 PROOF_JOBS=2
-PROOF_TIMEOUT=2400`` at commit ``91ab62d`` (main at ``8e37f5e`` with this
-table), passed. It gave 26 killed, 3 equivalent (m17, m31 and m33) and
-1 survived and waived (m05), with no row gone, ambiguous, timed out or
-undecided. Rows marked with a line were found there by their text, away from
-their drawn line. A run at ``837259c`` (main at ``4001aaf``) gave the same
-result for every row.
+.. list-table::
+   :header-rows: 1
 
-The run took 922 s of wall time on 8 cores shared with other builds, at a
-load average near 37. The three proofs set the time: m17 took 699 s, m31
-338 s and m33 803 s, and every other row ended within 40 s. That run used a
-limit of 2,400 s per proof. m33 spends about 400 s of processor time in one
-partition, so the default limit of ``PROOF_TIMEOUT`` is 1,800 s, which leaves
-room on a loaded or smaller machine. An undecided proof still fails the row.
-``make ci`` runs the target with its defaults (as many rows at once as there
-are cores, four solver jobs per proof, 1,800 s per proof). The earlier run with ``JOBS=2`` and
-the first form of the m31 proof took 2,018 s and ended on m31 at its limit.
+   * - Table
+     - Rows
+     - Killed
+     - Equivalent
+     - Survived
+   * - Huntite-TL
+     - 31
+     - 26
+     - 4 (m05, m17, m31, m33)
+     - 1, waived (m36)
+   * - Huntite-DLL
+     - 30
+     - 29
+     - 1 (d12)
+     - none
+
+No row was gone, ambiguous, timed out or undecided. The proofs set the time:
+m33 took 360 s, d12 207 s, m17 158 s, m31 116 s and m05 25 s, and every other
+row ended within 10 s. Rows marked with a line below were found there by
+their text, away from their drawn line. The arbiter's rows m26 and m27 and
+the request unit's m28 to m30 had moved with the split of those units (m26 to
+``hnt_tx_arb_drain.sv``, m28 to ``hnt_tx_req_split.sv``).
+
+An earlier full run, with ``JOBS=4 PROOF_JOBS=2 PROOF_TIMEOUT=2400`` at
+commit ``91ab62d`` on 8 cores shared at a load average near 37, took 922 s,
+with m17 at 699 s, m31 at 338 s and m33 at 803 s. m33 spends about 400 s of
+processor time in one partition, so the default limit of ``PROOF_TIMEOUT`` is
+1,800 s, which leaves room on a loaded or smaller machine. An undecided proof
+still fails the row.
 
 .. list-table::
    :header-rows: 1
@@ -343,7 +363,7 @@ the first form of the m31 proof took 2,018 s and ended on m31 at its limit.
      - ``msg_beat_o        = '0;``
      - ``msg_beat_o        = '1;``
      - ``msg_err_random_1``
-     - survived (waived), at line 349
+     - equivalent, at line 349
    * - m06
      - hnt_msg_err
      - control
@@ -448,21 +468,21 @@ the first form of the m31 proof took 2,018 s and ended on m31 at its limit.
      - ``quar_o    <= '0;``
      - ``quar_o    <= '1;``
      - ``tag_cpl_reset_grant_late``
-     - killed, at line 223
+     - killed
    * - m23
      - hnt_tag_cpl
      - control
      - ``assign tick = (presc_q == '0);``
      - ``assign tick = (presc_q != '0);``
      - ``tag_cpl_timeout``
-     - killed, at line 95
+     - killed
    * - m24
      - hnt_tag_cpl
      - control
      - ``.in_valid_i (f1_valid_q && !fn_reset_i),``
      - ``.in_valid_i (f1_valid_q || !fn_reset_i),``
      - ``tag_cpl_random_1``
-     - killed, at line 237
+     - killed
    * - m26
      - hnt_tx_arb
      - data
@@ -526,6 +546,13 @@ the first form of the m31 proof took 2,018 s and ended on m31 at its limit.
      - ``topped_after[c]     = deficit_q[c] - (Quantum[c] - deficit_t'(size_i[c]));``
      - ``tx_arb_drr_shares_1``
      - killed
+   * - m36
+     - hnt_tx_arb
+     - data
+     - ``beat_data_o[k]             = '0;``
+     - ``beat_data_o[k]             = '1;``
+     - ``tx_arb_random_1``
+     - survived (waived)
 
 
 Open rows and waivers
@@ -557,17 +584,32 @@ Open rows and waivers
 * m17 (``hnt_rx_fc``, reset value of ``kept_line_q``) is proved equivalent.
   As a check of the script, the same proof with ``kept_valid_q`` also reset
   to one was run once and failed on the partition of ``src_a``.
-* m05 (``hnt_msg_err``) sets the unused DWs of a transmit beat to ones instead
-  of zeros. The interface specification gives the DWs after the end DW of a
-  TLP no meaning and the DLL ignores them, so no test can fail on it. It is
-  waived with that reason. The second waiver, m25 in ``hnt_tx_arb`` for the
-  same reason, no longer applies, since its line is gone and the row left the
-  table.
+* m05 (``hnt_msg_err``) sets the unused DWs of a message beat to ones instead
+  of zeros. No test can fail on it, because the interface specification gives
+  the DWs after the end DW of a TLP no meaning and the DLL ignores them. It
+  was waived for that reason until the proof ``dv/mutants/m05.eqy`` (above)
+  showed it equivalent on the beat as a consumer reads it.
+* m36 (``hnt_tx_arb``) brings back the fault of m25. m25 set the zero fill of
+  a queue's beat to ones, survived its test and was waived, and left the
+  table when the queue came to show two beats, for two starts per beat, and
+  its line went. Its logic is still in the design: each beat that
+  ``hnt_tx_arb_queue`` shows is zero-filled above the stored DWs, in a loop
+  over the two beats. m36 puts
+  the same fault on that line as an extra row, and it survives
+  ``tx_arb_random_1`` as m25 did. The NP and Msg queues keep the first eight
+  DWs of a beat, in which their TLPs end, so the fill reaches only DWs after
+  the end DW, and in the P and Cpl queues it is overwritten. It is the one
+  waived row of the table (``dv/mutants/waivers.txt``). An equivalence proof
+  would have to be made at the arbiter's output, where the end DW is known,
+  and equivalence checking of the whole arbiter gave no answer within
+  1,800 s when it was split.
 * m04, m13, m16, m25 and m34 left the table because their lines are gone, and
   m31 to m33 and m35 were drawn in their place (``dv/mutants/retired.txt``).
-  m06, m07 and m30 had moved to lines whose text is repeated in their files,
-  so their line numbers were set to the moved line, found from the code
-  around the drawn line.
+  Of these, only m25 had survived: m04 was killed before its line went, and
+  m13, m16 and m34 left before any run reached them. m25's fault is back as
+  m36, and the others were not brought back. m06, m07 and m30 had moved to
+  lines whose text is repeated in their files, so their line numbers were set
+  to the moved line, found from the code around the drawn line.
 
 Other limits of the method:
 
@@ -579,9 +621,16 @@ Other limits of the method:
   control.
 * A row that moved is placed by its text alone. A moved line whose text is
   unchanged but whose meaning changed around it is still run.
-* The equivalence proof treats the unchanged RAM, FIFOs and append writer as
-  black boxes, which holds only while the mutated copy differs from the
-  unchanged one in the mutated line alone, as the runner makes it.
+* The equivalence proofs treat unchanged parts as black boxes (the RAMs, the
+  FIFOs and the append writer for m17, the Ack/Nak unit, the ring and the
+  record RAMs for d12), which holds only while the mutated copy differs from
+  the unchanged one in the mutated line alone, as the runner makes it.
+* The proofs of m05 and m31 compare outputs as their consumers read them,
+  through the wrappers in ``dv/mutants/``. They rest on the qualification:
+  for m05 that the interface specification gives the DWs after a TLP's end
+  DW no meaning, for m31 that the Cpl queue and the error collector read the
+  beat and the error fields only with their valids. A consumer that read
+  more would need the proof made again.
 
 Huntite-DLL
 -----------
@@ -592,33 +641,48 @@ with the same operator list and candidate rules over the eight DLL units
 (every file list ``rtl/dll/hnt_dll_*.f`` but the block's own list), three rows
 a unit at least and half of them data rows, and committed before any run. Its
 own seed keeps the draw repeatable. The test of a row is the unit's first
-random unit test. ``make mutants`` runs the rows of the units listed in
-``dv/mutants/dll_enabled_units.txt`` after those of Huntite-TL, with the
-waivers of ``dv/mutants/dll_waivers.txt``.
+random unit test unless a later test was written for it. ``make mutants`` runs
+every row after those of Huntite-TL, with the waivers of
+``dv/mutants/dll_waivers.txt``, which holds none. No row has left the table.
 
-A run of every row (``BLOCK=dll dv/mutants/run.sh --all``) gives 27 rows
-killed and 3 survivors. Two are waived:
+The latest run (see Results for its commit) gave 29 rows killed and d12 proved
+equivalent, with no survivor. The first run left five survivors that new
+checks in the unit tests then killed: d03 by a check of the Feature DLLP
+spacing, d04 by a check that the TL's limits are zero while the link is down,
+d10 and d11 by end lanes without a start after a core reset, and d27 by a
+check that the STP token fields are zero on an idle beat. d14 is caught in
+``replay_link_reset_1`` by an assertion inside the replay unit
+(``drop_only_after_jump``), not at a port, and its line number was set to the
+line it moved to, found from the code around it, because its text is
+repeated in the file. Three rows took longer:
 
-* d05 (``hnt_dll_fc``, reset value of ``recorded_q``) is never seen, because
-  the link reset clears the register in every cycle before the first InitFC
-  can be recorded.
+* d05 (``hnt_dll_fc``, reset value of ``recorded_q``) cannot be seen at the
+  block's ports, because there the link reset clears the register in every
+  cycle before the first InitFC can be recorded, and it was waived for that
+  reason. The unit test ``dll_fc_reset_direct_1`` now releases the unit's
+  ``rst_n`` with ``link_reset_i`` low and the link state held in FC_INIT1,
+  FC_INIT2 or DL_Active, and expects the state of a link that has just
+  started. It fails on the fault (``fi1_done`` high with a type not
+  recorded), so the row names it and the waiver is gone. The case cannot
+  arise inside the block, so the test checks the unit's own reset rather
+  than a path the block uses.
 * d12 (``hnt_dll_replay_lanes``, the value offered to a lane FIFO that takes
   no lane in the cycle) is never stored, because the FIFO writes only on a
-  push. Equivalence checking did not close on it in the time given, so it is
-  waived rather than proved.
+  push. It was waived while equivalence checking did not close on it, and is
+  now proved equivalent by ``dv/mutants/d12.eqy`` (above).
+* d30 (``hnt_dll_tx_mux``) moves by one beat the boundary at which an
+  ordinary UpdateFC moves up ahead of a long TLP start. The specification's
+  64-cycle bound does not see that beat, so its drawn test
+  ``tx_mux_random_1`` passes on it, and the mux's four rows were kept out of
+  CI while it survived. A stricter check added once to the mux's testbench
+  failed on the design and was withdrawn. The cause was the testbench, whose
+  room was 40 less the age where the transmit mux section of the DLL
+  architecture notes gives 54 less the age. The reference now predicts the
+  moved-up UpdateFC by the notes' rule exactly, and
+  ``tx_mux_fc_long_start_1`` offers starts whose ``len_dw / 16`` lands on
+  the room and fails unless at least one such beat is decided by the
+  boundary. It fails on d30, so the row names it.
 
-Five survivors of the first run were killed by new checks in the unit tests:
-d03 by a check of the Feature DLLP spacing, d04 by a check that the TL's
-limits are zero while the link is down, d10 and d11 by end lanes without a
-start after a core reset, and d27 by a check that the STP token fields are
-zero on an idle beat. d14 is caught in ``replay_link_reset_1`` by an assertion
-inside the replay unit (``drop_only_after_jump``), not at a port, and its
-line number was set to the line it moved to, found from the code around it,
-because its text is repeated in the file.
-
-The mux's four rows (d27 to d30) stay out of CI for now. d30 moves by one
-beat the boundary of the estimate that lets an ordinary UpdateFC go ahead of
-a long TLP start, which the specification's 64-cycle bound does not see, so
-its test passes on it. A stricter check of that order in the mux's unit test
-failed on the design itself and was withdrawn, and both waivers are in use.
-The row stays in the table and is run by ``--all``.
+No row of either table was redrawn and no fault was rewritten. The test
+columns of d05 and d30 name the tests written for them, as that of m35 does
+in Huntite-TL's table, and m36 is the one row that came back.
