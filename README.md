@@ -202,7 +202,7 @@ and the gate-level tests were run. The requirement is in the third column.
 | Worst configuration acknowledge under full traffic | 72 cycles | at most 512 | `make test` (`reconfig_latency`; `tx_reconfig_under_load` 70) |
 | Bus Master Enable clear while the data of an aborted 64 KB write is discarded | 8 cycles | at most 512 | `make test` (`rw2_bme_clear_discard`) |
 | Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed, at `1f207ca` | every seed passes | `make regress` |
-| Mutants | 30 rows: 26 killed, 3 proved equivalent (m17, m31, m33), 1 survivor waived (m05) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants | 31 rows (30 drawn, and m36, which brings back the fault of m25): 26 killed, 4 proved equivalent (m05, m17, m31, m33), 1 survivor waived (m36), at `1cee295` | every row killed or proved equivalent, at most two waived | `make mutants` (`doc/mutants.rst`) |
 | Line and branch coverage of the RTL | 99.5 % of lines (3,462 of 3,481), 96.8 % of branches (1,454 of 1,502), all 26 cover points hit, from the 195 tests that passed under Verilator | 90 % | `make coverage` |
 | Formal proofs | every task passes; the append writer, the class arbiter's contract and its progress bound (a candidate class is chosen within 2,913 cycles with enable high for P and Cpl, 22,881 for NP and Msg) and the tag table proved by induction, the arbiter's order and credit proofs bounded at 9 and 8 steps, the request unit's at 17 | no failure | `make formal` (`doc/formal.rst`) |
 | Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | -125.8 ps on 11 endpoints (`u_completer`, `u_tx_arb`, `u_tag_cpl`), estimate after buffering and sizing +9.5 ps, at `1f207ca` | no negative slack | `make synth`, missed |
@@ -228,7 +228,7 @@ counting of each figure is stated in `doc/dll_interface.rst`.
 | Nak on the PHY port after the bad TLP's end | 8 cycles | at most 16 | `make test` (`dll_fig_nak_latency`) |
 | Required UpdateFC after its acknowledge | 1 cycle | at most 8 (the specification's bound) | `make test` (`dll_dl5_update_required`) |
 | Replay buffer when new TLPs stall, 4 KB writes at MPS 256 | 56 TLPs, 504 lanes | 56 TLPs (the specification's coverage) | `make test` (`dll_replay_full`) |
-| Mutants | 30 rows: 27 killed, 2 survivors waived (d05, d12), 1 survivor (d30), by `BLOCK=dll dv/mutants/run.sh --all` at `decb3e7`; the mux's four rows stay out of CI while d30 survives, so CI runs 26 rows (24 killed, d05 and d12 waived) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants | 30 rows: 29 killed, 1 proved equivalent (d12), no survivor, at `1cee295` | every row killed or proved equivalent, at most two waived | `make mutants` (`doc/mutants.rst`) |
 | Formal proofs | the eight Ack and Nak slots of a cycle equal a slot-by-slot reference, proved by induction at full size; the framer's sequence numbers proved by induction; the framer's lanes (no beat or lane lost, taken twice or reordered, one data bit tracked) bounded at 14 steps with one-lane TLPs, and with free TLP lengths and the ring room check at 10 steps | no failure | `make formal` (`doc/formal.rst`) |
 | Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | +67.5 ps, no failing endpoint, estimate after buffering and sizing +1.3 ps; 165,846 cells, 2 macros, at `7163782` | no negative slack | `make synth-dll` |
 | Murphi Ack/Nak message model | 1,192,128 states, no error, no deadlock | no error | `make model` |
@@ -315,6 +315,12 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
 - AtomicOps are answered with UR. The parser does not check their operand
   size or address alignment for Malformed, and whether a receiver without
   AtomicOp completer support must was not settled.
+- Mutant m36 (the zero fill above the stored DWs of a transmit queue's beat,
+  set to ones) survives and is waived: the fill reaches only DWs after a
+  TLP's end DW, which have no meaning, so no test can fail on it. It brings
+  back the fault of m25, which was waived for the same reason and left the
+  table when its line changed. The proofs of m05 and m31 compare the unit's
+  outputs as their consumers read them (`doc/mutants.rst`).
 
 ### Huntite-DLL
 
@@ -327,14 +333,14 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
   target, but the rate over one start byte's two writes falls to 37.1
   bytes per cycle, and a single 4 KB write that falls inside a stall runs
   at about 27.7.
-- Mutant d30 (`hnt_dll_tx_mux`, the bound that moves an ordinary UpdateFC
-  ahead of a long TLP start, `>=` made `>`) survives its test, because the
-  specification's 64-cycle bound does not see the one-beat boundary of the
-  estimate, and a stricter unit check of that order failed on the design
-  itself and was withdrawn. With both waivers used (d05 and d12, reasons in
-  `dv/mutants/dll_waivers.txt`), the mux's four rows are kept out of CI
-  until d30 has a test or an equivalence proof. d14 is caught by an
-  assertion inside the replay unit rather than at a port.
+- Mutant d05 (reset value of the flow-control unit's recorded flags) is
+  killed only by a unit test that releases the unit's `rst_n` with its link
+  reset low, which cannot happen inside the block, where the link reset is
+  high from `rst_n` on. d14 is caught by an assertion inside the replay unit
+  rather than at a port. The proof of d12 closes in about 200 s, but on a
+  fault that is not equivalent it took 1,714 s with two solver jobs, so a
+  change that broke that row could end at the 1,800 s proof limit as a proof
+  error rather than as a survivor (the run fails either way).
 - The replay unit departs from the modelled pipeline in two points: it reads
   lanes in ring order rather than record by record, and a restart takes
   effect once the TLP open on the port has been sent rather than read. The
