@@ -238,8 +238,8 @@ counting of each figure is stated in `doc/dll_interface.rst`.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Whole suite | 350 passed (196 of Huntite-TL, 154 of Huntite-DLL), 0 failed, no listed known failure failed, in the CI run at `d5c8e92` | every test passes | `make test` |
-| CI on a clean clone with an empty HOME | passed in 1,152 s at `d5c8e92` on an 8-core machine: lint 17 s, elab 2 s, formal 421 s, mutants 415 s and test 196 s one after another, and coverage (1,151 s) beside them | about 30 minutes | `.ci/run` |
+| Whole suite | 352 passed (196 of Huntite-TL, 156 of Huntite-DLL), 0 failed, no listed known failure failed, in the CI run at `4498402` | every test passes | `make test` |
+| CI on a clean clone with an empty HOME | passed in 1,279 s at `4498402` on an 8-core machine: lint 20 s, elab 2 s, formal 444 s, mutants 650 s (every row of both tables) and test 163 s one after another, and coverage (1,057 s) beside them | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
