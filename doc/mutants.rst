@@ -110,7 +110,7 @@ Running
 machine has cores (``JOBS``), and each proof with four solver jobs
 (``PROOF_JOBS``):
 
-#. Every test named by a selected row is first run on an unchanged copy. A
+#. Every test named by a row is first run on an unchanged copy. A
    test that fails there kills nothing, so its rows are reported as
    ``baseline-fail``.
 #. For each row, every source directory of the repository (all but

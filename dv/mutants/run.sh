@@ -225,8 +225,10 @@ stale=""
 for id in $ids; do
   result=$(cat "$outdir/$id.result" 2>/dev/null || printf '%s\t-\t-\tno-result\t-\t\n' "$id")
   verdict=$(cut -f4 <<<"$result")
+  row_waived=0
+  grep -q -E "^$id\s" <<<"$waived" && row_waived=1
   # A waiver stands only for a survivor.
-  if [ "$verdict" != survived ] && grep -q -E "^$id\s" <<<"$waived"; then
+  if [ "$verdict" != survived ] && [ "$row_waived" -eq 1 ]; then
     stale="$stale $id"
     bad=$((bad + 1))
   fi
@@ -236,7 +238,7 @@ for id in $ids; do
     gone) gone=$((gone + 1)) ;;
     survived)
       survived=$((survived + 1))
-      if grep -q -E "^$id\s" <<<"$waived"; then
+      if [ "$row_waived" -eq 1 ]; then
         waived_count=$((waived_count + 1))
         result="$result (waived)"
         printf '%s\n' "$id" >>"$outdir/waived.list"
