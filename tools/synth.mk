@@ -2,6 +2,10 @@ SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_SDC ?= syn/hnt_top.sdc
 SYNTH_THREADS ?= 8
 SYNTH_MEMORY_LIMIT ?= 4096
+# Built for speed: at a given clock the build trades for area all the time
+# that its estimate of the layout leaves, and the netlist as written, whose
+# wide nets layout would buffer, then misses the clock.
+SYNTH_GOAL ?= speed
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_LIB_DIR = $(SYNTH_PLATFORM)/lib/NLDM
 
@@ -34,7 +38,14 @@ RESET_TOP=$(1) RESET_NETLIST=$(2)/$(1).v RESET_SDC=$(SYNTH_SDC) \
 	$(STA_CMD) -threads $(SYNTH_THREADS) syn/reset_checks.tcl > $(2)/reset_checks.log 2>&1
 endef
 
+# Both blocks are synthesized even when the first fails.
 synth:
+	status=0; \
+	$(MAKE) --no-print-directory synth-tl || status=1; \
+	$(MAKE) --no-print-directory synth-dll || status=1; \
+	exit $$status
+
+synth-tl:
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
 	set -o pipefail; $(SYNTH_CMD) tools/synth.tcl \
@@ -44,6 +55,7 @@ synth:
 		-out $(SYNTH_DIR) \
 		-threads $(SYNTH_THREADS) \
 		-memory_limit $(SYNTH_MEMORY_LIMIT) \
+		-goal $(SYNTH_GOAL) \
 		-reset rst_n \
 		$(foreach lib,$(SYNTH_LIBS),-lib $(lib)) \
 		$(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
@@ -69,6 +81,7 @@ synth-dll:
 		-out $(SYNTH_DLL_DIR) \
 		-threads $(SYNTH_THREADS) \
 		-memory_limit $(SYNTH_MEMORY_LIMIT) \
+		-goal $(SYNTH_GOAL) \
 		-reset rst_n \
 		$(foreach lib,$(SYNTH_LIBS),-lib $(lib)) \
 		$(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \

@@ -12,6 +12,7 @@ set resets {}
 set units {}
 set memory_limit 4096
 set stages ""
+set goal ""
 
 set words $argv
 while {[llength $words] > 0} {
@@ -30,6 +31,7 @@ while {[llength $words] > 0} {
     -unit { lappend units $value }
     -memory_limit { set memory_limit $value }
     -stages { set stages $value }
+    -goal { set goal $value }
     default { error "synth.tcl: unknown option $option" }
   }
 }
@@ -116,12 +118,17 @@ link_design $top
 read_sdc $sdc_file
 
 # BUILD
-# The stages folder guides a later equivalence check of the netlist.
-if {$stages eq ""} {
-  synthesize
-} else {
-  synthesize -stages $stages
+# The stages folder guides a later equivalence check of the netlist. Without a
+# goal the build is balanced, and trades the time that the estimate of the
+# layout leaves for area.
+set build_options {}
+if {$stages ne ""} {
+  lappend build_options -stages $stages
 }
+if {$goal ne ""} {
+  lappend build_options -goal $goal
+}
+synthesize {*}$build_options
 
 # RESULTS
 # Slacks are taken against the period of the constraints, and every endpoint
@@ -145,17 +152,19 @@ foreach cell $cells {
   set area [expr {$area + [get_property $cell area]}]
 }
 # The estimate of the layout takes buffering and sizing into account, which
-# the path reports leave out, so its worst slack is given beside theirs.
+# the path reports leave out, so the period that it gives the top is kept
+# beside their slacks. A build for speed frees the period, and the estimate's
+# slack then counts against the period found, not the clock.
 set channel [open [file join $out_dir estimate.rpt] r]
-set estimate_slacks {}
+set estimate_period ""
 foreach line [split [read $channel] "\n"] {
-  if {[regexp {^Path from .*, slack (-?[0-9.]+)$} $line -> slack]} {
-    lappend estimate_slacks $slack
+  if {[regexp "^Module $top: period (\[0-9.\]+)," $line -> period]} {
+    set estimate_period $period
   }
 }
 close $channel
-if {[llength $estimate_slacks] == 0} {
-  error "synth.tcl: the estimate names no path"
+if {$estimate_period eq ""} {
+  error "synth.tcl: the estimate gives no period for $top"
 }
 
 set summary [open [file join $out_dir summary.rpt] w]
@@ -164,7 +173,7 @@ puts $summary "tns [total_negative_slack -as_given]"
 puts $summary "cells [llength $cells]"
 puts $summary "area [format %.3f $area]"
 puts $summary "macros $macros"
-puts $summary "estimate_wns [tcl::mathfunc::min {*}$estimate_slacks]"
+puts $summary "estimate_period $estimate_period"
 close $summary
 
 # Paths from input ports hide the worst internal path of a unit, so each unit
