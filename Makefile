@@ -26,7 +26,7 @@ include tools/gatesim.mk
 
 TEST_LISTS += $(wildcard dv/tests/log.txt)
 
-.PHONY: all ci ci-checks ci-coverage lint test test-dll elab coverage formal mutants model model-deps synth synth-dll pnr gatesim clean
+.PHONY: all ci ci-checks ci-coverage lint test test-dll elab coverage formal mutants model model-deps synth synth-tl synth-dll pnr gatesim clean
 
 all: ci
 

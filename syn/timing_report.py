@@ -16,7 +16,7 @@ units = UNITS = (
     "u_msg_err",
 )
 
-SUMMARY_KEYS = ("wns", "tns", "cells", "area", "macros", "estimate_wns")
+SUMMARY_KEYS = ("wns", "tns", "cells", "area", "macros", "estimate_period")
 
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 
@@ -277,7 +277,8 @@ def main():
     print(f"worst negative slack  {min(summary['wns'], 0.0):10.1f} ps")
     print(f"total negative slack  {summary['tns']:10.1f} ps")
     print(f"failing endpoints     {len(endpoints):10d}")
-    print(f"worst slack estimated after repair {summary['estimate_wns']:10.1f} ps")
+    print(f"worst slack           {summary['wns']:10.1f} ps")
+    print(f"period estimated after repair {summary['estimate_period']:10.1f} ps")
     print(f"cells                 {int(summary['cells']):10d}")
     print(f"area                  {summary['area']:10.1f} um2")
     print(f"macros                {int(summary['macros']):10d}")
