@@ -11,11 +11,13 @@ Flow
 
 Three make targets run outside CI.
 
-- ``make synth`` synthesizes the whole of ``hnt_top`` with the slow-corner
-  RVT libraries and the macros' Liberty views, runs the reset checks below on
-  the netlist, and reports the timing of every unit with
-  ``syn/timing_report.py``. It fails while any endpoint misses the clock or a
-  reset check fails. ``make synth-dll`` does the same for ``hnt_dll_top``.
+- ``make synth`` synthesizes the whole of ``hnt_top`` and then the whole of
+  ``hnt_dll_top`` with the slow-corner RVT libraries and the macros' Liberty
+  views, runs the reset checks below on each netlist, and reports the timing
+  of every unit with ``syn/timing_report.py``. It fails while any endpoint of
+  either block misses the clock or a reset check fails, and it runs the
+  second block even when the first fails. ``make synth-tl`` and
+  ``make synth-dll`` run one block each.
 - ``make pnr`` takes each unit in turn as a top of its own, with its own
   ports. It synthesizes the unit, lays it out under the stock OpenROAD flow
   scripts on the ``asap7`` platform, checks both the synthesized and the
@@ -408,8 +410,60 @@ Synthesis of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Measured by ``make synth``. The target is no negative slack at 425 MHz at the
-slow corner. The estimate after repair is the worst slack that synthesis
-expects once the layout has buffered and sized the netlist.
+slow corner, on the netlist as synthesis writes it, before the layout buffers
+its wide nets.
+
+Both tops are built for speed. At a given clock a balanced build trades for
+area all the time that its own estimate of the layout leaves, and that
+estimate counts the buffers that the layout will add to nets of tens to
+hundreds of loads. The netlist as written then has no margin for those nets,
+and until 5788c74 it missed the clock by 15 to 770 ps at every commit
+(table below) while the estimate was met. A build for speed does not stop at
+the clock, so the same RTL meets it as written with room to spare. The
+estimate then gives the period that the layout could reach, and the report
+prints it in place of the estimate's slack. Units laid out on their own keep
+the balanced build, because the layout buffers their nets before any timing
+counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Commit
+     - Worst slack (ps)
+     - Failing endpoints
+     - Period estimated after repair (ps)
+     - Cells
+     - Area (um2)
+     - Macros
+   * - ``hnt_top``
+     - 77491dd
+     - +561.6
+     - 0
+     - 1,375.6
+     - 489,663
+     - 103,762.8
+     - 50
+   * - ``hnt_dll_top``
+     - 77491dd
+     - +805.5
+     - 0
+     - 990.1
+     - 172,844
+     - 31,009.0
+     - 2
+
+``make synth`` took 208 s on 8 cores at 77491dd and exited with 0. The worst
+path of ``hnt_top`` still runs from ``u_completer.u_form.dw_ptr_q`` to
+``split_q`` (24 levels, fan-out up to 37), now with +561.6 ps. The worst path
+of ``hnt_dll_top`` runs from ``rst_n``, which gates ``err_event``, to that
+output port. The balanced build of the same RTL at 5788c74 gave 482,927
+cells and 102,590.2 um2 for ``hnt_top``, so the build for speed costs 1.1% of
+the area.
+
+Earlier balanced builds of ``hnt_top``, in the table below, show how far the
+figure moved. The estimate after repair is the worst slack that synthesis
+expected once the layout had buffered and sized the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -511,40 +565,33 @@ expects once the layout has buffered and sized the netlist.
      - ``u_completer``, ``u_tx_arb``, ``u_tag_cpl``
      - +9.5
 
-The target is missed at 1f207ca, and ``make synth`` exits with an error
-there for these endpoints alone, since its reset checks pass. The worst path
+The target was missed at 1f207ca, and at 5788c74 with the same figures,
+and ``make synth`` exited with an error for these endpoints alone, since its
+reset checks passed. The worst path
 runs from ``u_completer.u_form.dw_ptr_q[0]`` to
 ``u_completer.u_form.split_q[2]`` (-125.8 ps, 28 levels, fan-out up to 41),
 and five bits of ``split_q`` fail. In ``u_tx_arb`` paths from
 ``u_credit.data_avail_q`` fail at two bits of the completion queue's paired
 data (-28.3 ps) and three of the posted queue's (-19.6 ps). In ``u_tag_cpl``
 one bit of the bank write data fails from ``u_store.take_q`` (-9.4 ps).
-Failing paths are to be fixed in the RTL of their unit, and the clock is not
-relaxed.
 
 The row of 2b2ef59 is the run of a tree equal to that commit but for
 whitespace and one comment in ``rtl/``. At 3e91ed9 only the reset constraints
 of the tops differ from 95e9af1, and that tree with the constraint file of
 b4fa801 gives the figures of 95e9af1 exactly.
 
-The figures of ``make synth`` move far between builds of nearly the same RTL
-or constraints, because they time the netlist before buffering. Synthesis
-trades all spare time for area against its own estimate of the layout, which
-includes the buffers that the layout adds, and leaves nets of 20 to 110 loads
-to the layout. The estimate was met at every commit from f832a6b on, while
-the worst slack before buffering ranged from -15.0 to -769.8 ps. The worst
-path at 1f207ca carries such a net, an inverter in ``u_completer`` that drives
-41 loads with 711 ps of delay. The three failing units meet timing in their
-own layouts, where such nets are buffered, but there each unit is synthesized
-on its own behind the port budgets, so ``make synth`` stays the measure for
-the whole design.
+The figures of the balanced builds moved far between builds of nearly the
+same RTL or constraints. The estimate was met at every commit from f832a6b
+on, while the worst slack before buffering ranged from -15.0 to -769.8 ps.
+The worst path at 1f207ca carries one of the nets left to the layout, an
+inverter in ``u_completer`` that drives 41 loads with 711 ps of delay.
 
 Reset checks of the tops
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` at 1f207ca and by ``make synth-dll`` at 7163782.
-Slacks are in picoseconds at the slow corner, on the netlist after the
-buffering described under Reset timing of the tops.
+Measured by ``make synth`` at 77491dd. Slacks are in picoseconds at the slow
+corner, on the netlist after the buffering described under Reset timing of
+the tops.
 
 .. list-table::
    :header-rows: 1
@@ -557,15 +604,15 @@ buffering described under Reset timing of the tops.
      - Worst removal
      - Result
    * - ``hnt_top``
-     - 1f207ca
+     - 77491dd
      - ``u_rst_sync.sync_q[0]``, ``u_rst_sync.sync_q[1]``, through buffers
        alone
      - 3
-     - +2,111.0 (``fc_late_valid_q`` from ``u_rst_sync.sync_q[1]``)
-     - +204.2 (``fc_late_valid_q`` from ``u_rst_sync.sync_q[1]``)
+     - +2,077.9 (``fc_late_valid_q`` from ``u_rst_sync.sync_q[1]``)
+     - +234.7 (``fc_late_valid_q`` from ``u_rst_sync.sync_q[1]``)
      - passes
    * - ``hnt_dll_top``
-     - 7163782
+     - 77491dd
      - ``u_rst_sync.sync_q[0]``, ``u_rst_sync.sync_q[1]``, through buffers
        alone
      - 0
@@ -584,15 +631,11 @@ synchronizer.
 At 3e91ed9, a separate run of the same steps on the netlist of that commit,
 not part of the check, timed all 17,967 reset pins of ``hnt_top`` in use
 outside the synchronizer, those of the units included, and found no negative
-slack. That run was not repeated at 1f207ca.
+slack. That run was not repeated later.
 
 What was not run
 ----------------
 
-- ``make synth`` fails at 1f207ca (table above), with 11 endpoints in
-  ``u_completer``, ``u_tx_arb`` and ``u_tag_cpl``. Its estimate after repair
-  is met and the three units meet timing in their own layouts, but no step
-  shows the whole design meeting 425 MHz.
 - The whole of ``hnt_top`` is not laid out, so paths between units are timed
   only by ``make synth``, before layout. So is the reset tree from the
   synchronizer to the units, whose recovery and removal at the top's own
