@@ -2,7 +2,11 @@
 # equivalence checking around it. Included by the top Makefile after synth.mk.
 
 PNR_DIR ?= $(BUILD)/pnr
-PNR_UNITS ?= hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_tx_req hnt_tx_arb hnt_rx_fc hnt_tag_cpl
+PNR_TL_UNITS = hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_tx_req hnt_tx_arb hnt_rx_fc hnt_tag_cpl
+PNR_DLL_UNITS = hnt_dll_ctl hnt_dll_rx_dllp hnt_dll_fc hnt_dll_tx_frame hnt_dll_lcrc hnt_dll_replay \
+	hnt_dll_lcrc_rx hnt_dll_rx_check hnt_dll_tx_mux
+PNR_ALL_UNITS = $(PNR_TL_UNITS) $(PNR_DLL_UNITS)
+PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_CORES ?= 4
 PNR_JOBS ?= 1
 PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
@@ -10,6 +14,9 @@ PNR_EQ_WALL ?= 1800
 PNR_UNIT_DIR = $(abspath $(PNR_DIR)/$(PNR_UNIT))
 PNR_EQ_LIBS = $(SYNTH_LIBS)
 PNR_RESULTS = $(PNR_UNIT_DIR)/results/asap7/$(PNR_UNIT)/base
+# A unit of Huntite-DLL is read with the layout's file list, which adds the
+# receive-side LCRC unit as hnt_dll_top sets its parameters.
+PNR_UNIT_F = $(if $(filter $(PNR_UNIT),$(PNR_TL_UNITS)),$(RTL_MACRO_F),$(DLL_LAYOUT_F))
 pnr_empty :=
 pnr_comma := ,
 PNR_EQ_LIB_LIST = $(subst $(pnr_empty) ',$(pnr_comma) ',$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
@@ -18,8 +25,11 @@ PNR_EQ_LIB_LIST = $(subst $(pnr_empty) ',$(pnr_comma) ',$(foreach lib,$(PNR_EQ_L
 
 # PNR_JOBS units run at once, each with PNR_CORES cores, and they start in the
 # order of PNR_UNITS. A unit that fails still lets the others run, and the
-# summary then reads every unit's reports.
+# summary then reads every unit's reports. PNR_UNITS may reorder the units but
+# must name each of them, and pnr-unit lays out one alone.
 pnr:
+	@if [ "$(sort $(PNR_UNITS))" != "$(sort $(PNR_ALL_UNITS))" ]; then \
+	  echo "pnr: PNR_UNITS must name every unit: $(PNR_ALL_UNITS)" >&2; exit 1; fi
 	mkdir -p $(PNR_DIR)
 	set -o pipefail; status=0; \
 	printf '%s\n' $(PNR_UNITS) \
@@ -45,7 +55,7 @@ pnr-synth:
 	start=$$(date +%s); \
 	set -o pipefail; $(SYNTH_CMD) tools/synth.tcl \
 		-top $(PNR_UNIT) \
-		-f $(RTL_MACRO_F) \
+		-f $(PNR_UNIT_F) \
 		-sdc $(SYNTH_SDC) \
 		-out $(PNR_UNIT_DIR)/synth \
 		-stages $(PNR_UNIT_DIR)/synth/stages \
@@ -83,7 +93,7 @@ pnr-eq:
 		$(foreach lib,$(PNR_EQ_LIBS),--lib $(lib)) \
 		$(foreach macro,$(SYNTH_MACROS),--blackbox $(macro)) \
 		--findings $(PNR_UNIT_DIR)/eq/in/findings.txt \
-		-o $(PNR_UNIT_DIR)/eq/in/ref.v -F $(RTL_MACRO_F) > $(PNR_UNIT_DIR)/eq/ref.log 2>&1 \
+		-o $(PNR_UNIT_DIR)/eq/in/ref.v -F $(PNR_UNIT_F) > $(PNR_UNIT_DIR)/eq/ref.log 2>&1 \
 		|| echo "reference 1" >> $(PNR_UNIT_DIR)/eq/exit.txt; \
 	test -d $(PNR_UNIT_DIR)/synth/stages && cp -r $(PNR_UNIT_DIR)/synth/stages $(PNR_UNIT_DIR)/eq/in/stages; \
 	for netlist in synthesized routed; do \

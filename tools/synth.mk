@@ -90,5 +90,5 @@ synth-dll:
 		2>&1 | tee $(SYNTH_DLL_DIR)/synth.log
 	status=0; $(call synth_reset_checks,$(DLL_TOP),$(SYNTH_DLL_DIR),$(SYNTH_DLL_UNITS)) || status=1; \
 	set -o pipefail; python3 syn/timing_report.py --require-met $(SYNTH_DLL_DIR) \
-		--units $(SYNTH_DLL_UNITS) | tee $(SYNTH_DLL_DIR)/timing.txt || status=1; \
+		| tee $(SYNTH_DLL_DIR)/timing.txt || status=1; \
 	exit $$status

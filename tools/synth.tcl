@@ -168,6 +168,10 @@ if {$estimate_period eq ""} {
 }
 
 set summary [open [file join $out_dir summary.rpt] w]
+puts $summary "design $top"
+foreach clock [all_clocks] {
+  puts $summary "clock [get_full_name $clock] [get_property $clock period]"
+}
 puts $summary "wns [worst_slack -as_given]"
 puts $summary "tns [total_negative_slack -as_given]"
 puts $summary "cells [llength $cells]"
