@@ -9,6 +9,7 @@ RTL_MACRO_F := rtl/hnt_top_macros.f
 DLL_TOP := hnt_dll_top
 DLL_F := rtl/hnt_dll_top.f
 DLL_MACRO_F := rtl/hnt_dll_top_macros.f
+DLL_LAYOUT_F := syn/layout/hnt_dll_units.f
 DLL_TEST_LISTS := $(sort $(wildcard dv/dll/unit/*/tests.txt)) $(wildcard dv/dll/tests.txt dv/dll/tests_extra.txt)
 DLL_KNOWN := $(wildcard dv/dll/known_failures.txt)
 TEST_LISTS := $(sort $(wildcard dv/unit/*/tests.txt)) $(wildcard dv/tests/tests.txt dv/tests/directed.txt dv/tests/errors.txt dv/tests/review.txt dv/tests/review2.txt dv/tests/review3.txt dv/tests/tx.txt)
@@ -69,6 +70,8 @@ lint:
 	verilator --lint-only -Wall lint/verilator.vlt -F $(DLL_MACRO_F) --top-module $(DLL_TOP)
 	slang --quiet -F $(DLL_F) --top $(DLL_TOP)
 	slang --quiet -F $(DLL_MACRO_F) --top $(DLL_TOP)
+	verilator --lint-only -Wall lint/verilator.vlt -F $(DLL_LAYOUT_F) --top-module hnt_dll_lcrc_rx
+	slang --quiet -F $(DLL_LAYOUT_F) --top hnt_dll_lcrc_rx
 
 # TESTS
 # Both blocks run in one call, with one list of known failures.

@@ -114,6 +114,7 @@ foreach name [lsort [dict keys $register_cells]] {
 foreach name [lsort [dict keys $found]] {
   puts $report "[dict get $found $name] $name"
 }
+puts $report "end $synchronizer_count [dict size $found]"
 close $report
 if {$synchronizer_count == 0} {
   error "reset_checks: no flop lies below $synchronizer"
@@ -138,6 +139,8 @@ proc below_any {name prefixes} {
 }
 
 set timed {}
+set constant_count 0
+set check_count 0
 set report [open [file join $::env(RESET_OUT) reset_top.rpt] w]
 puts $report "# Asynchronous pins of the flops of $top outside its units, slacks in ps"
 foreach name [lsort [dict keys $async_pins]] {
@@ -149,6 +152,7 @@ foreach name [lsort [dict keys $async_pins]] {
   set net [get_nets -quiet -of_objects $pin]
   if {$net ne "" && [is_constant $net]} {
     puts $report "constant $name"
+    incr constant_count
   } else {
     puts $report "pin $name"
     dict set timed $name $pin
@@ -165,7 +169,9 @@ if {[dict size $timed] > 0} {
       set start [[$end path] start_path]
       puts $report [format "%s %s %s from %s" [$end check_role] \
         [get_full_name [$end pin]] [ps [$end slack]] [get_full_name [$start pin]]]
+      incr check_count
     }
   }
 }
+puts $report "end [dict size $timed] $constant_count $check_count"
 close $report

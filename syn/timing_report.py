@@ -5,16 +5,36 @@ import re
 import sys
 from pathlib import Path
 
-units = UNITS = (
-    "u_rx_parse",
-    "u_rx_fc",
-    "u_completer",
-    "u_tx_req",
-    "u_tx_arb",
-    "u_tag_cpl",
-    "u_cfg_ctl",
-    "u_msg_err",
-)
+# Unit instances of each top
+UNITS = {
+    "hnt_top": (
+        "u_rx_parse",
+        "u_rx_fc",
+        "u_completer",
+        "u_tx_req",
+        "u_tx_arb",
+        "u_tag_cpl",
+        "u_cfg_ctl",
+        "u_msg_err",
+    ),
+    "hnt_dll_top": (
+        "u_ctl",
+        "u_rx_dllp",
+        "u_fc",
+        "u_tx_frame",
+        "u_lcrc_tx",
+        "u_replay",
+        "u_lcrc_rx",
+        "u_rx_check",
+        "u_tx_mux",
+    ),
+}
+units = ()
+
+CLOCK = "clk"
+CLOCK_PERIOD = 2353.0  # ps, 425 MHz
+# A slack this large means that no path was timed.
+UNTIMED_SLACK = 1e6
 
 SUMMARY_KEYS = ("wns", "tns", "cells", "area", "macros", "estimate_period")
 
@@ -35,7 +55,9 @@ REQUIRED_LINE = re.compile(rf"^\s*(?P<time>{NUMBER})\s+required$")
 SLACK_LINE = re.compile(rf"^\s*(?P<slack>{NUMBER})\s+slack \((?:met|violated)\)$")
 
 PORT_LINE = re.compile(r"^(?P<kind>synchronizer|tree|logic) (?P<name>\S+)$")
+PORT_END_LINE = re.compile(r"^end (?P<synchronizer>\d+) (?P<pins>\d+)$")
 TOP_PIN_LINE = re.compile(r"^(?P<kind>pin|constant) (?P<pin>\S+)$")
+TOP_END_LINE = re.compile(r"^end (?P<pins>\d+) (?P<constant>\d+) (?P<checks>\d+)$")
 TOP_CHECK_LINE = re.compile(
     rf"^(?P<check>recovery|removal) (?P<pin>\S+) (?P<slack>{NUMBER}) from (?P<start>\S+)$"
 )
@@ -62,19 +84,44 @@ def is_comment(line):
 
 def read_summary(path):
     values = {}
+    clocks = {}
     for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or is_comment(line):
             continue
         fields = line.split()
+        if len(fields) == 2 and fields[0] == "design":
+            if "design" in values:
+                raise ReportError(f"{path}:{number}: second design line")
+            values["design"] = fields[1]
+            continue
+        if len(fields) == 3 and fields[0] == "clock":
+            if fields[1] in clocks:
+                raise ReportError(f"{path}:{number}: second line for clock {fields[1]}")
+            try:
+                clocks[fields[1]] = float(fields[2])
+            except ValueError as error:
+                raise ReportError(f"{path}:{number}: not a number: {line!r}") from error
+            continue
         if len(fields) != 2 or fields[0] not in SUMMARY_KEYS:
             raise ReportError(f"{path}:{number}: not understood: {line!r}")
+        if fields[0] in values:
+            raise ReportError(f"{path}:{number}: second {fields[0]} line")
         try:
             values[fields[0]] = float(fields[1])
         except ValueError as error:
             raise ReportError(f"{path}:{number}: not a number: {line!r}") from error
-    missing = [key for key in SUMMARY_KEYS if key not in values]
+    missing = [key for key in ("design",) + SUMMARY_KEYS if key not in values]
     if missing:
         raise ReportError(f"{path}: no value for {', '.join(missing)}")
+    if values["design"] not in UNITS:
+        raise ReportError(f"{path}: {values['design']} is not a top of this project")
+    if list(clocks) != [CLOCK]:
+        raise ReportError(f"{path}: clocks are {sorted(clocks)}, not {CLOCK} alone")
+    if not 0 < clocks[CLOCK] <= CLOCK_PERIOD:
+        raise ReportError(f"{path}: {CLOCK} has a period of {clocks[CLOCK]} ps, not {CLOCK_PERIOD}")
+    if values["wns"] >= UNTIMED_SLACK:
+        raise ReportError(f"{path}: no path is timed (worst slack {values['wns']})")
+    values["period"] = clocks[CLOCK]
     return values
 
 
@@ -84,6 +131,8 @@ def read_endpoints(path):
     # With no failing endpoint the report holds this one line and nothing else.
     if [line.strip() for line in lines] == ["no path is found"]:
         return endpoints
+    if not lines:
+        raise ReportError(f"{path}: report is empty")
     for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or is_comment(line):
             continue
@@ -147,8 +196,15 @@ def read_reset_port(path):
     synchronizer = set()
     tree = set()
     logic = set()
+    pins = 0
+    end = None
     for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or is_comment(line):
+            continue
+        if end is not None:
+            raise ReportError(f"{path}:{number}: line after the end line: {line!r}")
+        end = PORT_END_LINE.match(line)
+        if end:
             continue
         match = PORT_LINE.match(line)
         if not match:
@@ -157,8 +213,14 @@ def read_reset_port(path):
             synchronizer.add(match["name"])
         elif match["kind"] == "tree":
             tree.add(cell_of(match["name"]))
+            pins += 1
         else:
             logic.add(cell_of(match["name"]))
+            pins += 1
+    if end is None:
+        raise ReportError(f"{path}: report has no end line, so it may be cut short")
+    if (int(end["synchronizer"]), int(end["pins"])) != (len(synchronizer), pins):
+        raise ReportError(f"{path}: the end line does not count the lines above it")
     if not synchronizer:
         raise ReportError(f"{path}: names no flop of the reset synchronizer")
     return synchronizer, tree, logic
@@ -169,9 +231,15 @@ def read_reset_top(path):
     pins = set()
     constant = set()
     checks = {check: {} for check in RESET_CHECKS}
+    end = None
     for number, line in enumerate(read_lines(path), 1):
         where = f"{path}:{number}"
         if not line.strip() or is_comment(line):
+            continue
+        if end is not None:
+            raise ReportError(f"{where}: line after the end line: {line!r}")
+        end = TOP_END_LINE.match(line)
+        if end:
             continue
         match = TOP_PIN_LINE.match(line)
         if match:
@@ -185,6 +253,11 @@ def read_reset_top(path):
         if match["pin"] in checks[match["check"]]:
             raise ReportError(f"{where}: second {match['check']} line for {match['pin']}")
         checks[match["check"]][match["pin"]] = (float(match["slack"]), match["start"])
+    if end is None:
+        raise ReportError(f"{path}: report has no end line, so it may be cut short")
+    counted = (len(pins), len(constant), sum(len(checks[check]) for check in RESET_CHECKS))
+    if tuple(int(end[key]) for key in ("pins", "constant", "checks")) != counted:
+        raise ReportError(f"{path}: the end line does not count the lines above it")
     for check in RESET_CHECKS:
         untimed = sorted(pins - set(checks[check]))
         if untimed:
@@ -259,13 +332,10 @@ def main():
     parser.add_argument(
         "--require-met", action="store_true", help="exit with 1 if any endpoint fails"
     )
-    parser.add_argument(
-        "--units", nargs="+", default=list(UNITS), help="unit instances (those of hnt_top)"
-    )
     args = parser.parse_args()
-    units = tuple(args.units)
 
     summary = read_summary(args.folder / "summary.rpt")
+    units = UNITS[summary["design"]]
     endpoints = read_endpoints(args.folder / "endpoints.rpt")
     check_totals(summary, endpoints)
     worst = read_paths(args.folder / "paths.rpt")
@@ -274,6 +344,8 @@ def main():
     if not math.isclose(worst[0]["slack"], summary["wns"], abs_tol=1e-3):
         raise ReportError("the first path of paths.rpt is not the worst slack")
 
+    print(f"design                {summary['design']:>10s}")
+    print(f"clock period          {summary['period']:10.1f} ps")
     print(f"worst negative slack  {min(summary['wns'], 0.0):10.1f} ps")
     print(f"total negative slack  {summary['tns']:10.1f} ps")
     print(f"failing endpoints     {len(endpoints):10d}")

@@ -13,7 +13,7 @@ export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export OPENROAD_EXE = $(PROJECT_DIR)/tools/router
 
 # MACROS
-MACROS = fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
+MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -8,15 +8,45 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
 
+# Every unit of both blocks
+UNITS = (
+    "hnt_cfg_ctl",
+    "hnt_msg_err",
+    "hnt_rx_parse",
+    "hnt_completer",
+    "hnt_tx_req",
+    "hnt_tx_arb",
+    "hnt_rx_fc",
+    "hnt_tag_cpl",
+    "hnt_dll_ctl",
+    "hnt_dll_rx_dllp",
+    "hnt_dll_fc",
+    "hnt_dll_tx_frame",
+    "hnt_dll_lcrc",
+    "hnt_dll_replay",
+    "hnt_dll_lcrc_rx",
+    "hnt_dll_rx_check",
+    "hnt_dll_tx_mux",
+)
+
+CLOCK = "clk"
+CLOCK_PERIOD = 2353.0  # ps, 425 MHz
+# A slack this large means that no path was timed.
+UNTIMED_SLACK = 1e6
+
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 
 SIGNOFF_LINES = {
     "design": re.compile(r"^design (?P<value>\S+)$"),
+    "clock": re.compile(rf"^clock (?P<name>\S+) (?P<period>{NUMBER})$"),
     "slack": re.compile(
         rf"^slack (?P<corner>\S+) (?P<side>setup|hold) worst (?P<worst>{NUMBER}) total (?P<total>{NUMBER})$"
     ),
     "instances": re.compile(r"^instances (?P<value>\d+)$"),
     "macros": re.compile(r"^macros (?P<value>\d+)$"),
+    "async_pins": re.compile(
+        r"^async_pins (?P<value>\d+) tied (?P<tied>\d+) recovery (?P<recovery>\d+) removal (?P<removal>\d+)$"
+    ),
     "wiring_faults": re.compile(r"^wiring_faults (?P<value>\d+)$"),
 }
 
@@ -28,7 +58,7 @@ ENDPOINT_SKIP = (
     re.compile(r"^-+$"),
 )
 ENDPOINT_LINE = re.compile(
-    rf"^(?P<end>\S+) \([^)]+\)\s+{NUMBER}\s+{NUMBER}\s+(?P<slack>{NUMBER}) \((?:VIOLATED|MET)\)$"
+    rf"^(?P<end>\S+) \([^)]+\)\s+{NUMBER}\s+{NUMBER}\s+(?P<slack>{NUMBER}) \((?P<state>VIOLATED|MET)\)$"
 )
 
 AREA_LINE = re.compile(rf"^Design area (?P<area>{NUMBER}) um\^2 (?P<util>{NUMBER})% utilization\.$")
@@ -58,7 +88,7 @@ def read_lines(path):
 
 
 def read_signoff(path):
-    values = {"slack": {}}
+    values = {"slack": {}, "clock": {}}
     for number, line in enumerate(read_lines(path), 1):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line)
@@ -67,32 +97,60 @@ def read_signoff(path):
         else:
             raise ReportError(f"{path}:{number}: not understood: {line!r}")
         if key == "slack":
-            values["slack"][(match["corner"], match["side"])] = (
-                float(match["worst"]),
-                float(match["total"]),
-            )
+            side = (match["corner"], match["side"])
+            if side in values["slack"]:
+                raise ReportError(f"{path}:{number}: second {side[1]} slack at corner {side[0]}")
+            values["slack"][side] = (float(match["worst"]), float(match["total"]))
+        elif key == "clock":
+            if match["name"] in values["clock"]:
+                raise ReportError(f"{path}:{number}: second line for clock {match['name']}")
+            values["clock"][match["name"]] = float(match["period"])
+        elif key in values:
+            raise ReportError(f"{path}:{number}: second {key} line")
+        elif key == "async_pins":
+            values[key] = {name: int(match[name]) for name in ("value", "tied", "recovery", "removal")}
         else:
             values[key] = match["value"]
     for key in SIGNOFF_LINES:
-        if key != "slack" and key not in values:
+        if key not in ("slack", "clock") and key not in values:
             raise ReportError(f"{path}: no {key} line")
     for corner in CORNERS:
         for side in SIDES:
             if (corner, side) not in values["slack"]:
                 raise ReportError(f"{path}: no {side} slack at corner {corner}")
+            worst = values["slack"][(corner, side)][0]
+            if not abs(worst) < UNTIMED_SLACK:
+                raise ReportError(f"{path}: no path is timed for {side} at corner {corner}")
+    if list(values["clock"]) != [CLOCK]:
+        raise ReportError(f"{path}: clocks are {sorted(values['clock'])}, not {CLOCK} alone")
+    period = values["clock"][CLOCK]
+    if not 0 < period <= CLOCK_PERIOD + 1e-3:
+        raise ReportError(f"{path}: {CLOCK} has a period of {period} ps, not {CLOCK_PERIOD}")
+    reset = values["async_pins"]
+    if reset["value"] == 0:
+        raise ReportError(f"{path}: no asynchronous pin is driven by a signal")
+    for check in ("recovery", "removal"):
+        if reset[check] != reset["value"]:
+            raise ReportError(
+                f"{path}: {reset[check]} of {reset['value']} asynchronous pins have a {check} check"
+            )
     return values
 
 
 def count_failing(path, worst, total):
     slacks = []
+    lines = [line for line in read_lines(path) if line.strip()]
+    if not lines:
+        raise ReportError(f"{path}: report is empty")
     for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or any(pattern.match(line) for pattern in ENDPOINT_SKIP):
             continue
         match = ENDPOINT_LINE.match(line)
         if not match:
             raise ReportError(f"{path}:{number}: not understood: {line!r}")
-        slacks.append(float(match["slack"]))
-    failing = [slack for slack in slacks if slack < 0]
+        slacks.append((float(match["slack"]), match["state"] == "VIOLATED"))
+    # A slack that rounds to zero still fails if the timer calls it violated.
+    failing = [slack for slack, violated in slacks if slack < 0 or violated]
     if worst < 0 and not failing:
         raise ReportError(f"{path}: worst slack {worst} but no failing endpoint listed")
     if failing and not math.isclose(min(failing), worst, abs_tol=0.02):
@@ -137,6 +195,8 @@ def read_keyed(path, pattern, key, value):
         match = pattern.match(line)
         if not match:
             raise ReportError(f"{path}:{number}: not understood: {line!r}")
+        if match[key] in result:
+            raise ReportError(f"{path}:{number}: second line for {match[key]}")
         result[match[key]] = match[value]
     return result
 
@@ -173,7 +233,11 @@ def read_unit(folder):
 
 
 def met(result):
-    timing = all(result[(corner, side)][0] >= 0 for corner in CORNERS for side in SIDES)
+    timing = all(
+        result[(corner, side)][0] >= 0 and result[(corner, side)][1] == 0
+        for corner in CORNERS
+        for side in SIDES
+    )
     proved = all(code == "0" for code in result["equivalence"].values())
     return timing and proved and result["drc"] == 0 and result["wiring_faults"] == 0
 
@@ -181,7 +245,11 @@ def met(result):
 def main():
     parser = argparse.ArgumentParser(description="Sign-off figures of laid-out units.")
     parser.add_argument("folders", type=Path, nargs="+", help="one folder for each unit")
-    parser.add_argument("--require-met", action="store_true", help="exit with 1 unless every unit meets")
+    parser.add_argument(
+        "--require-met",
+        action="store_true",
+        help="exit with 1 unless every unit of both blocks is read and meets",
+    )
     args = parser.parse_args()
 
     header = (
@@ -218,6 +286,10 @@ def main():
     print("eq gives the exit code of each equivalence check; s is the wall time of the unit.")
     if errors:
         print(f"read_reports: {errors} units could not be read", file=sys.stderr)
+    missing = sorted(set(UNITS) - {folder.name for folder in args.folders})
+    if args.require_met and missing:
+        print(f"read_reports: no layout read of {', '.join(missing)}", file=sys.stderr)
+        return 1
     if args.require_met and (errors or unmet):
         print(f"read_reports: {unmet} units miss a goal", file=sys.stderr)
         return 1
