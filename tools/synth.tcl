@@ -178,6 +178,7 @@ puts $summary "cells [llength $cells]"
 puts $summary "area [format %.3f $area]"
 puts $summary "macros $macros"
 puts $summary "estimate_period $estimate_period"
+puts $summary "end"
 close $summary
 
 # Paths from input ports hide the worst internal path of a unit, so each unit
