@@ -26,7 +26,7 @@ if {[info exists ::env(RESET_DONT_USE)] && $::env(RESET_DONT_USE) ne ""} {
 }
 
 proc ps {seconds} {
-  return [format %.1f [expr {$seconds * 1e12}]]
+  return [format %.4f [expr {$seconds * 1e12}]]
 }
 
 proc output_nets {cell} {

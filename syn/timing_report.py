@@ -33,6 +33,8 @@ units = ()
 
 CLOCK = "clk"
 CLOCK_PERIOD = 2353.0  # ps, 425 MHz
+SYNCHRONIZER = "u_rst_sync"
+SYNCHRONIZER_FLOPS = 2
 # A slack this large means that no path was timed.
 UNTIMED_SLACK = 1e6
 
@@ -72,6 +74,11 @@ class ReportError(Exception):
     pass
 
 
+def negative(value):
+    """True for a negative figure, also one that was printed as -0.0."""
+    return value < 0 or math.copysign(1.0, value) < 0
+
+
 def read_lines(path):
     if not path.is_file():
         raise ReportError(f"{path}: report is missing")
@@ -85,10 +92,16 @@ def is_comment(line):
 def read_summary(path):
     values = {}
     clocks = {}
+    end = False
     for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or is_comment(line):
             continue
+        if end:
+            raise ReportError(f"{path}:{number}: line after the end line: {line!r}")
         fields = line.split()
+        if fields == ["end"]:
+            end = True
+            continue
         if len(fields) == 2 and fields[0] == "design":
             if "design" in values:
                 raise ReportError(f"{path}:{number}: second design line")
@@ -110,6 +123,8 @@ def read_summary(path):
             values[fields[0]] = float(fields[1])
         except ValueError as error:
             raise ReportError(f"{path}:{number}: not a number: {line!r}") from error
+    if not end:
+        raise ReportError(f"{path}: report has no end line, so it may be cut short")
     missing = [key for key in ("design",) + SUMMARY_KEYS if key not in values]
     if missing:
         raise ReportError(f"{path}: no value for {', '.join(missing)}")
@@ -117,7 +132,7 @@ def read_summary(path):
         raise ReportError(f"{path}: {values['design']} is not a top of this project")
     if list(clocks) != [CLOCK]:
         raise ReportError(f"{path}: clocks are {sorted(clocks)}, not {CLOCK} alone")
-    if not 0 < clocks[CLOCK] <= CLOCK_PERIOD:
+    if not math.isclose(clocks[CLOCK], CLOCK_PERIOD, abs_tol=1e-3):
         raise ReportError(f"{path}: {CLOCK} has a period of {clocks[CLOCK]} ps, not {CLOCK_PERIOD}")
     if values["wns"] >= UNTIMED_SLACK:
         raise ReportError(f"{path}: no path is timed (worst slack {values['wns']})")
@@ -221,8 +236,13 @@ def read_reset_port(path):
         raise ReportError(f"{path}: report has no end line, so it may be cut short")
     if (int(end["synchronizer"]), int(end["pins"])) != (len(synchronizer), pins):
         raise ReportError(f"{path}: the end line does not count the lines above it")
-    if not synchronizer:
-        raise ReportError(f"{path}: names no flop of the reset synchronizer")
+    strays = sorted(name for name in synchronizer if not name.startswith(f"{SYNCHRONIZER}."))
+    if strays:
+        raise ReportError(f"{path}: {', '.join(strays)} lie outside {SYNCHRONIZER}")
+    if len(synchronizer) != SYNCHRONIZER_FLOPS:
+        raise ReportError(
+            f"{path}: {len(synchronizer)} flops in the reset synchronizer, not {SYNCHRONIZER_FLOPS}"
+        )
     return synchronizer, tree, logic
 
 
@@ -310,7 +330,7 @@ def group_endpoints(endpoints):
 
 def check_totals(summary, endpoints):
     failing = [slack for _, slack, _ in endpoints]
-    if any(slack > 0 for slack in failing):
+    if any(not negative(slack) and slack > 0 for slack in failing):
         raise ReportError("the list of failing endpoints holds one that passes")
     total = sum(failing)
     if not math.isclose(total, summary["tns"], rel_tol=1e-4, abs_tol=0.05):
@@ -320,7 +340,7 @@ def check_totals(summary, endpoints):
         )
     if failing and not math.isclose(min(failing), summary["wns"], abs_tol=1e-3):
         raise ReportError("the worst failing endpoint is not the worst slack")
-    if not failing and summary["wns"] < 0:
+    if not failing and negative(summary["wns"]):
         raise ReportError("worst slack is negative, but no endpoint fails")
 
 
@@ -420,13 +440,18 @@ def main():
             continue
         pin, (slack, start) = min(checks[check].items(), key=lambda item: item[1][0])
         print(f"  worst {check:8s} {slack:9.1f}  {strip_pin(start)} -> {strip_pin(pin)}")
-        failing = [pin for pin, (slack, _) in checks[check].items() if slack < 0]
+        failing = [pin for pin, (slack, _) in checks[check].items() if negative(slack)]
         if failing:
             print(f"timing_report: {len(failing)} pins miss {check}", file=sys.stderr)
             status = 1
-    from_port = sorted(strip_pin(pin) for pin in pins if checks["recovery"][pin][1] == "rst_n")
+    from_port = sorted(
+        strip_pin(pin)
+        for pin in pins
+        if any(checks[check][pin][1] == "rst_n" for check in RESET_CHECKS)
+    )
     if from_port:
-        print(f"  from rst_n: {', '.join(from_port)}")
+        print(f"timing_report: rst_n reaches {', '.join(from_port)}", file=sys.stderr)
+        status = 1
 
     if args.require_met and endpoints:
         print(f"timing_report: {len(endpoints)} endpoints miss the clock", file=sys.stderr)

@@ -40,7 +40,7 @@ SIGNOFF_LINES = {
     "design": re.compile(r"^design (?P<value>\S+)$"),
     "clock": re.compile(rf"^clock (?P<name>\S+) (?P<period>{NUMBER})$"),
     "slack": re.compile(
-        rf"^slack (?P<corner>\S+) (?P<side>setup|hold) worst (?P<worst>{NUMBER}) total (?P<total>{NUMBER})$"
+        rf"^slack (?P<corner>WC|BC) (?P<side>setup|hold) worst (?P<worst>{NUMBER}) total (?P<total>{NUMBER})$"
     ),
     "instances": re.compile(r"^instances (?P<value>\d+)$"),
     "macros": re.compile(r"^macros (?P<value>\d+)$"),
@@ -73,12 +73,18 @@ POWER_SKIP = (
 POWER_TOTAL = re.compile(rf"^Total(\s+{NUMBER}){{3}}\s+(?P<total>{NUMBER})\s+{NUMBER}%$")
 
 ROUTER_VIOLATIONS = re.compile(r"Number of violations = (?P<count>\d+)\.")
+ROUTER_DONE = re.compile(r"Complete detail routing\.")
 SECONDS_LINE = re.compile(r"^(?P<step>synthesis|layout|equivalence) (?P<seconds>\d+)$")
 EXIT_LINE = re.compile(r"^(?P<check>reference|synthesized|routed) (?P<code>\d+|missing)$")
 
 
 class ReportError(Exception):
     pass
+
+
+def negative(value):
+    """True for a negative figure, also one that was printed as -0.0."""
+    return value < 0 or math.copysign(1.0, value) < 0
 
 
 def read_lines(path):
@@ -124,7 +130,7 @@ def read_signoff(path):
     if list(values["clock"]) != [CLOCK]:
         raise ReportError(f"{path}: clocks are {sorted(values['clock'])}, not {CLOCK} alone")
     period = values["clock"][CLOCK]
-    if not 0 < period <= CLOCK_PERIOD + 1e-3:
+    if not math.isclose(period, CLOCK_PERIOD, abs_tol=1e-3):
         raise ReportError(f"{path}: {CLOCK} has a period of {period} ps, not {CLOCK_PERIOD}")
     reset = values["async_pins"]
     if reset["value"] == 0:
@@ -142,16 +148,21 @@ def count_failing(path, worst, total):
     lines = [line for line in read_lines(path) if line.strip()]
     if not lines:
         raise ReportError(f"{path}: report is empty")
+    no_paths = False
     for number, line in enumerate(read_lines(path), 1):
+        if line == "No paths found.":
+            no_paths = True
         if not line.strip() or any(pattern.match(line) for pattern in ENDPOINT_SKIP):
             continue
         match = ENDPOINT_LINE.match(line)
         if not match:
             raise ReportError(f"{path}:{number}: not understood: {line!r}")
         slacks.append((float(match["slack"]), match["state"] == "VIOLATED"))
+    if not slacks and not no_paths:
+        raise ReportError(f"{path}: lists no endpoint and does not say that no path is found")
     # A slack that rounds to zero still fails if the timer calls it violated.
-    failing = [slack for slack, violated in slacks if slack < 0 or violated]
-    if worst < 0 and not failing:
+    failing = [slack for slack, violated in slacks if negative(slack) or violated]
+    if negative(worst) and not failing:
         raise ReportError(f"{path}: worst slack {worst} but no failing endpoint listed")
     if failing and not math.isclose(min(failing), worst, abs_tol=0.02):
         raise ReportError(f"{path}: worst listed slack {min(failing)} is not {worst}")
@@ -182,10 +193,17 @@ def read_power(path):
     return total
 
 
-def read_router_violations(path):
-    counts = [int(match["count"]) for match in map(ROUTER_VIOLATIONS.search, read_lines(path)) if match]
+def read_router_violations(path, drc_path):
+    lines = read_lines(path)
+    counts = [int(match["count"]) for match in map(ROUTER_VIOLATIONS.search, lines) if match]
     if not counts:
         raise ReportError(f"{path}: the router reports no violation count")
+    if not any(ROUTER_DONE.search(line) for line in lines):
+        raise ReportError(f"{path}: the router did not finish detailed routing")
+    # The router lists every violation left at the end in this report.
+    listed = [line for line in read_lines(drc_path) if line.strip()]
+    if listed and counts[-1] == 0:
+        raise ReportError(f"{drc_path}: lists violations, but the router counted none")
     return counts[-1]
 
 
@@ -213,7 +231,7 @@ def read_unit(folder):
         "instances": int(signoff["instances"]),
         "macros": int(signoff["macros"]),
         "wiring_faults": int(signoff["wiring_faults"]),
-        "drc": read_router_violations(logs / "5_2_route.log"),
+        "drc": read_router_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt"),
     }
     for corner in CORNERS:
         for side in SIDES:
@@ -223,6 +241,9 @@ def read_unit(folder):
         result[("power", corner)] = read_power(reports / f"6_signoff_power_{corner}.rpt")
     result["area"], result["utilization"] = read_area(reports / "6_signoff_area.rpt")
     seconds = read_keyed(folder / "seconds.txt", SECONDS_LINE, "step", "seconds")
+    for step in ("synthesis", "layout", "equivalence"):
+        if step not in seconds:
+            raise ReportError(f"{folder}/seconds.txt: no time for {step}")
     result["seconds"] = sum(int(value) for value in seconds.values())
     exits = read_keyed(folder / "eq" / "exit.txt", EXIT_LINE, "check", "code")
     for check in ("synthesized", "routed"):
@@ -234,7 +255,7 @@ def read_unit(folder):
 
 def met(result):
     timing = all(
-        result[(corner, side)][0] >= 0 and result[(corner, side)][1] == 0
+        not negative(result[(corner, side)][0]) and result[(corner, side)][1] == 0
         for corner in CORNERS
         for side in SIDES
     )
@@ -286,12 +307,17 @@ def main():
     print("eq gives the exit code of each equivalence check; s is the wall time of the unit.")
     if errors:
         print(f"read_reports: {errors} units could not be read", file=sys.stderr)
-    missing = sorted(set(UNITS) - {folder.name for folder in args.folders})
-    if args.require_met and missing:
-        print(f"read_reports: no layout read of {', '.join(missing)}", file=sys.stderr)
+    names = [folder.name for folder in args.folders]
+    missing = sorted(set(UNITS) - set(names))
+    unknown = sorted(set(names) - set(UNITS))
+    repeated = sorted({name for name in names if names.count(name) > 1})
+    if args.require_met and (missing or unknown or repeated):
+        for what, which in (("no layout read of", missing), ("not a unit", unknown), ("read twice", repeated)):
+            if which:
+                print(f"read_reports: {what} {', '.join(which)}", file=sys.stderr)
         return 1
     if args.require_met and (errors or unmet):
-        print(f"read_reports: {unmet} units miss a goal", file=sys.stderr)
+        print(f"read_reports: {unmet} units read miss a goal", file=sys.stderr)
         return 1
     return 1 if errors else 0
 
