@@ -213,11 +213,15 @@ def read_reset_port(path):
     logic = set()
     pins = 0
     end = None
+    seen = set()
     for number, line in enumerate(read_lines(path), 1):
         if not line.strip() or is_comment(line):
             continue
         if end is not None:
             raise ReportError(f"{path}:{number}: line after the end line: {line!r}")
+        if line in seen:
+            raise ReportError(f"{path}:{number}: second line {line!r}")
+        seen.add(line)
         end = PORT_END_LINE.match(line)
         if end:
             continue
@@ -252,12 +256,16 @@ def read_reset_top(path):
     constant = set()
     checks = {check: {} for check in RESET_CHECKS}
     end = None
+    seen = set()
     for number, line in enumerate(read_lines(path), 1):
         where = f"{path}:{number}"
         if not line.strip() or is_comment(line):
             continue
         if end is not None:
             raise ReportError(f"{where}: line after the end line: {line!r}")
+        if line in seen:
+            raise ReportError(f"{where}: second line {line!r}")
+        seen.add(line)
         end = TOP_END_LINE.match(line)
         if end:
             continue
