@@ -1,10 +1,13 @@
 Implementation
 ==============
 
-Huntite-TL is implemented in ASAP7 at 425 MHz (2,353 ps) with one clock,
-``clk``. The whole of ``hnt_top`` is close to 490,000 cells and 50
-macros, far past what the layout flow takes in reasonable time, so we
-synthesize and time the whole design, and lay out each unit on its own.
+Huntite-TL and Huntite-DLL are implemented in ASAP7 at 425 MHz (2,353 ps)
+with one clock, ``clk``. The whole of ``hnt_top`` is close to 490,000 cells
+and 50 macros, and the whole of ``hnt_dll_top`` about 173,000 cells and 2
+macros. Both are far past the 40,000 cells up to which a block is laid out
+whole, so we synthesize and time each top whole, and lay out every unit of
+both blocks on its own: the eight units of ``hnt_top`` and the nine unit
+instances of ``hnt_dll_top``.
 
 Flow
 ----
@@ -18,18 +21,48 @@ Three make targets run outside CI.
   either block misses the clock or a reset check fails, and it runs the
   second block even when the first fails. ``make synth-tl`` and
   ``make synth-dll`` run one block each.
-- ``make pnr`` takes each unit in turn as a top of its own, with its own
-  ports. It synthesizes the unit, lays it out under the stock OpenROAD flow
-  scripts on the ``asap7`` platform, checks both the synthesized and the
-  routed netlist against the RTL by equivalence checking, and then reads the
-  reports of every unit with ``syn/layout/read_reports.py``. It fails unless
-  every unit meets every goal below.
+- ``make pnr`` takes each unit of both blocks in turn as a top of its own,
+  with its own ports. It synthesizes the unit, lays it out under the stock
+  OpenROAD flow scripts on the ``asap7`` platform, checks both the
+  synthesized and the routed netlist against the RTL by equivalence
+  checking, and then reads the reports of every unit with
+  ``syn/layout/read_reports.py``. It fails unless all 17 units were laid out
+  and every one meets every goal below.
 - ``make gatesim`` runs the gate-level tests on the netlist of ``make synth``.
 
 Every unit is laid out from one flow configuration, ``syn/layout/config.mk``,
 and one constraint file, ``syn/hnt_top.sdc``, the same that ``make synth``
 reads. The make fragment sets only the unit's name and its netlist. The tools
 behind each step are listed in ``tools/README.rst``.
+
+The units of ``hnt_top`` are read from its macro file list. ``hnt_dll_top``
+holds two instances of ``hnt_dll_lcrc``, one per direction with its own
+parameters, so its units are read from ``syn/layout/hnt_dll_units.f``, which
+adds ``hnt_dll_lcrc_rx``. That wrapper instantiates ``hnt_dll_lcrc`` with the
+receive lane type and ``Insert`` at 0, as ``u_lcrc_rx`` does, and brings out
+every port. ``hnt_dll_lcrc`` itself is laid out with its defaults, those of
+``u_lcrc_tx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Units laid out (instance in the top)
+   * - Huntite-TL
+     - ``hnt_rx_parse`` (``u_rx_parse``), ``hnt_rx_fc`` (``u_rx_fc``),
+       ``hnt_completer`` (``u_completer``), ``hnt_tx_req`` (``u_tx_req``),
+       ``hnt_tx_arb`` (``u_tx_arb``), ``hnt_tag_cpl`` (``u_tag_cpl``),
+       ``hnt_cfg_ctl`` (``u_cfg_ctl``), ``hnt_msg_err`` (``u_msg_err``)
+   * - Huntite-DLL
+     - ``hnt_dll_ctl`` (``u_ctl``), ``hnt_dll_rx_dllp`` (``u_rx_dllp``),
+       ``hnt_dll_fc`` (``u_fc``), ``hnt_dll_tx_frame`` (``u_tx_frame``),
+       ``hnt_dll_lcrc`` (``u_lcrc_tx``), ``hnt_dll_replay`` (``u_replay``),
+       ``hnt_dll_lcrc_rx`` (``u_lcrc_rx``), ``hnt_dll_rx_check``
+       (``u_rx_check``), ``hnt_dll_tx_mux`` (``u_tx_mux``)
+
+Outside these units lie only the reset synchronizers, a few flip-flops of
+``hnt_top``'s own level and the glue logic between units, which ``make
+synth`` times with the rest of each top.
 
 Constraints
 ~~~~~~~~~~~
@@ -80,10 +113,15 @@ router's timer with the same libraries (``syn/reset_checks.tcl``), which
 The buffering is needed because one inverter drives the whole synchronized
 reset of ``hnt_top`` (17,965 pins), and without a tree recovery misses by
 more than 3 ns. ``syn/timing_report.py`` prints both results in sections of
-their own. It fails if a report is missing or holds a line it does not
-understand, unless ``rst_n`` reaches exactly the flip-flops of the
-synchronizer through buffers alone, if a pin in use has no recovery or no
-removal check, or if a slack is negative.
+their own. It fails if a report is missing, empty or without its closing
+line, or holds a line it does not understand or a second line for the same
+figure, unless the summary names one of the two tops and gives ``clk`` a
+period of 2,353 ps, unless ``rst_n`` reaches exactly the two flip-flops of
+``u_rst_sync`` through buffers alone, if a pin in use has no recovery or no
+removal check or one that starts at ``rst_n``, or if a slack is negative
+(``-0.0`` included). It also fails if no path was timed, and with
+``--require-met``, as ``make synth`` calls it, if any endpoint misses the
+clock.
 
 Recovery and removal are timed as follows.
 
@@ -94,7 +132,7 @@ Recovery and removal are timed as follows.
      - Recovery
      - Removal
      - Step
-   * - Each unit of ``hnt_top``, laid out on its own
+   * - Each unit of ``hnt_top`` and ``hnt_dll_top``, laid out on its own
      - After the clock tree, with the port delays of ``rst_n``, at both
        corners
      - The same
@@ -104,10 +142,6 @@ Recovery and removal are timed as follows.
      - On the buffered netlist, slow corner
      - The same
      - ``make synth``, ``make synth-dll``
-   * - The units of ``hnt_dll_top``
-     - By synthesis, with its estimate of the buffered reset net
-     - Not timed
-     - ``make synth-dll``
    * - The two of ``u_rst_sync`` in each top
      - Not timed (asynchronous release)
      - Not timed
@@ -123,9 +157,9 @@ Corners and macros
 
 Every step of the flow times setup and hold at two corners, the slow one
 (``WC``, SS, 0.63 V, 100 C) and the fast one (``BC``, FF, 0.77 V, 25 C). The
-macros (``fakeram7_64x256``, ``fakeregfile_64x64``,
+macros (``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeregfile_64x64``,
 ``fakeregfile_128x64``) come with one Liberty view, which serves at both
-corners. They are placed by the flow's macro placer with a halo of 2 um.
+corners. ``fakeram7_256x256`` holds the replay buffer of ``hnt_dll_replay``. They are placed by the flow's macro placer with a halo of 2 um.
 
 ``hnt_tag_cpl`` is the one unit with its own floorplan settings, kept in the
 same configuration under its name. Its core is sized for 30% utilization
@@ -148,22 +182,40 @@ A unit meets its goals when every net is routed (no open in the wiring
 check), the router reports no DRC violation, no setup or hold slack is
 negative at either corner after routing (with extracted parasitics), and
 both equivalence checks exit with 0. The flow's hook at the final report
-(``syn/layout/signoff.tcl``) writes the slacks of each corner, the failing
-endpoints, area, utilization, power and the wiring check. The reader fails on
-a missing report or a line it does not understand.
+(``syn/layout/signoff.tcl``) writes the clock and its period, the slacks of
+each corner to a tenth of a femtosecond, the failing endpoints of each corner
+and side, the count of asynchronous pins in use with the counts of those that
+have a recovery and a removal check, area, utilization, power and the wiring
+check.
+
+``syn/layout/read_reports.py`` fails a unit, and ``make pnr`` with it,
+
+- if a report is missing or empty, or holds a line it does not understand,
+  or holds a second line for a figure or an equivalence check,
+- unless ``clk`` is the one clock and its period is 2,353 ps,
+- if a corner and side has no timed path, if a slack is negative, or if an
+  endpoint is marked violated, whatever its rounded slack,
+- unless every asynchronous pin in use has both a recovery and a removal
+  check, which shows that the hook before the clock tree put them back,
+- unless the router reports zero violations, the wiring check finds no open,
+  and both equivalence checks exit with 0.
+
+``make pnr`` also fails unless ``PNR_UNITS`` names every unit of both blocks,
+and the reader fails unless it read all 17.
 
 Running a unit
 ~~~~~~~~~~~~~~
 
-``make pnr-unit PNR_UNIT=hnt_rx_fc`` runs one unit, and ``PNR_UNITS`` picks
-the units of ``make pnr``. ``PNR_JOBS`` sets how many units ``make pnr`` runs
-at once, each with ``PNR_CORES`` cores (1 by default, one unit after
-another). Units start in the order of ``PNR_UNITS``, so the longest,
-``hnt_tag_cpl``, should come first:
+``make pnr-unit PNR_UNIT=hnt_rx_fc`` lays out one unit, and
+``read_reports.py`` without ``--require-met`` reads any set of unit folders.
+``PNR_JOBS`` sets how many units ``make pnr`` runs at once (1 by default,
+one unit after another), each with ``PNR_CORES`` cores (4). Units start
+in the order of ``PNR_UNITS``, which may reorder them but must name all 17,
+so with two jobs the longest, ``hnt_tag_cpl``, should come first:
 
 .. code-block:: sh
 
-   make pnr PNR_JOBS=2 PNR_CORES=4 PNR_UNITS="hnt_tag_cpl hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_tx_req hnt_tx_arb hnt_rx_fc"
+   make pnr PNR_JOBS=2 PNR_CORES=4 PNR_UNITS="hnt_tag_cpl hnt_dll_replay hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_tx_req hnt_tx_arb hnt_rx_fc hnt_dll_ctl hnt_dll_rx_dllp hnt_dll_fc hnt_dll_tx_frame hnt_dll_lcrc hnt_dll_lcrc_rx hnt_dll_rx_check hnt_dll_tx_mux"
 
 The call then takes ``PNR_JOBS`` times ``PNR_CORES`` cores. A unit that
 fails does not stop the others. The summary then reads the reports of every
@@ -184,18 +236,18 @@ Results
 Layout of each unit
 ~~~~~~~~~~~~~~~~~~~
 
-All eight units were laid out in one call at commit 1f207ca, with
-``hnt_tag_cpl`` first:
-
-.. code-block:: sh
-
-   make pnr PNR_JOBS=2 PNR_CORES=3 PNR_UNITS="hnt_tag_cpl hnt_cfg_ctl hnt_msg_err hnt_rx_parse hnt_completer hnt_tx_req hnt_tx_arb hnt_rx_fc"
-
-The call exited with 0, and every unit meets every goal. Slacks are in
-picoseconds after routing, with parasitics extracted from the routed wires.
-Cells are those of the unit's synthesis, and area is that of every cell but
-fillers after layout. The summary of ``make pnr`` also gives power at both
-corners, the flow's estimate at its default activity.
+All 17 units of both blocks were laid out by a plain ``make pnr`` in a
+clean clone at commit 2c0372b, one unit after another with four cores each.
+The call exited with 0 after 3,344 s, and every unit meets every goal. The
+machine also ran a synthesis of both tops and the gate-level tests during
+the first half of the call. The commits after 2c0372b change only the report
+readers, the last lines of the synthesis summary and of the reset reports,
+and documents, so no layout was run again after them. The reader of b178fe8
+read the same unit folders again, passed them and gave the same figures. Slacks are in picoseconds after routing,
+with parasitics extracted from the routed wires. Cells are those of the
+unit's synthesis, and area is that of every cell but fillers after layout.
+The summary of ``make pnr`` also gives power at both corners, the flow's
+estimate at its default activity.
 
 .. list-table::
    :header-rows: 1
@@ -212,30 +264,18 @@ corners, the flow's estimate at its default activity.
      - DRC
      - Equivalence (synthesized, routed)
      - Wall time (s)
-   * - ``hnt_tag_cpl``
-     - 284,053
-     - 18
-     - 71,580
-     - 33%
-     - +54.4
-     - +47.1
-     - +507.0
-     - +9.8
-     - 0
-     - 0, 0
-     - 1,657
    * - ``hnt_cfg_ctl``
      - 852
      - 0
      - 202
      - 55%
-     - +870.5
+     - +870.6
      - +55.0
      - +906.5
      - +45.4
      - 0
      - 0, 0
-     - 54
+     - 69
    * - ``hnt_msg_err``
      - 2,491
      - 0
@@ -247,7 +287,7 @@ corners, the flow's estimate at its default activity.
      - +41.2
      - 0
      - 0, 0
-     - 64
+     - 79
    * - ``hnt_rx_parse``
      - 11,212
      - 0
@@ -259,7 +299,7 @@ corners, the flow's estimate at its default activity.
      - +30.0
      - 0
      - 0, 0
-     - 91
+     - 84
    * - ``hnt_completer``
      - 30,205
      - 0
@@ -271,7 +311,7 @@ corners, the flow's estimate at its default activity.
      - +24.8
      - 0
      - 0, 0
-     - 161
+     - 142
    * - ``hnt_tx_req``
      - 38,602
      - 0
@@ -283,7 +323,7 @@ corners, the flow's estimate at its default activity.
      - +29.8
      - 0
      - 0, 0
-     - 158
+     - 135
    * - ``hnt_tx_arb``
      - 57,329
      - 24
@@ -295,7 +335,7 @@ corners, the flow's estimate at its default activity.
      - +23.9
      - 0
      - 0, 0
-     - 384
+     - 365
    * - ``hnt_rx_fc``
      - 94,617
      - 8
@@ -307,14 +347,139 @@ corners, the flow's estimate at its default activity.
      - +6.2
      - 0
      - 0, 0
-     - 571
+     - 317
+   * - ``hnt_tag_cpl``
+     - 284,053
+     - 18
+     - 71,580
+     - 33%
+     - +54.4
+     - +47.1
+     - +507.0
+     - +9.8
+     - 0
+     - 0, 0
+     - 1,189
+   * - ``hnt_dll_ctl``
+     - 676
+     - 0
+     - 133
+     - 55%
+     - +873.6
+     - +70.3
+     - +1,272.0
+     - +42.5
+     - 0
+     - 0, 0
+     - 50
+   * - ``hnt_dll_rx_dllp``
+     - 2,019
+     - 0
+     - 338
+     - 49%
+     - +993.9
+     - +67.8
+     - +1,339.1
+     - +41.4
+     - 0
+     - 0, 0
+     - 52
+   * - ``hnt_dll_fc``
+     - 5,855
+     - 0
+     - 922
+     - 44%
+     - +467.6
+     - +62.2
+     - +860.1
+     - +45.2
+     - 0
+     - 0, 0
+     - 69
+   * - ``hnt_dll_tx_frame``
+     - 13,676
+     - 0
+     - 2,088
+     - 45%
+     - +503.0
+     - +61.7
+     - +773.4
+     - +35.6
+     - 0
+     - 0, 0
+     - 98
+   * - ``hnt_dll_lcrc``
+     - 16,405
+     - 0
+     - 2,716
+     - 45%
+     - +1,072.0
+     - +34.7
+     - +1,438.2
+     - +22.7
+     - 0
+     - 0, 0
+     - 110
+   * - ``hnt_dll_replay``
+     - 99,858
+     - 2
+     - 21,484
+     - 43%
+     - +139.3
+     - +66.1
+     - +546.4
+     - +14.4
+     - 0
+     - 0, 0
+     - 338
+   * - ``hnt_dll_lcrc_rx``
+     - 16,730
+     - 0
+     - 2,763
+     - 45%
+     - +893.5
+     - +33.3
+     - +1,345.6
+     - +25.3
+     - 0
+     - 0, 0
+     - 113
+   * - ``hnt_dll_rx_check``
+     - 5,921
+     - 0
+     - 1,008
+     - 46%
+     - +794.0
+     - +33.4
+     - +867.3
+     - +31.8
+     - 0
+     - 0, 0
+     - 73
+   * - ``hnt_dll_tx_mux``
+     - 2,228
+     - 0
+     - 453
+     - 54%
+     - +294.3
+     - +41.6
+     - +641.0
+     - +37.8
+     - 0
+     - 0, 0
+     - 60
 
 No endpoint fails at either corner, and every net is routed (no open in the
-wiring check). The call took 1,657 s of wall time on an 8-core machine that
-also ran a synthesis of the whole design and then gate-level simulations and
-unit tests. ``hnt_tag_cpl`` ran for all of it (81 s of synthesis, 888 s of
-layout and 688 s of equivalence checking), while the other seven units ran
-one after another in the second job and were done after 1,483 s.
+wiring check). In every unit each asynchronous pin in use has a recovery
+and a removal check (14,201 pins in ``hnt_tag_cpl``). The tightest figures
+are the slow-corner setup slack of ``hnt_tag_cpl`` (+54.4 ps) and of
+``hnt_dll_replay`` (+139.3 ps) and the fast-corner hold slack of
+``hnt_rx_fc`` (+6.2 ps). The units of Huntite-TL gave the cell counts and
+slacks of their layouts at 1f207ca, whose RTL and settings are the same, but
+for the WC setup slack of ``hnt_cfg_ctl`` (+870.5 ps then), which the
+sign-off report now gives with more digits before it is rounded. No unit of
+Huntite-DLL needed layout settings of its own, not even ``hnt_dll_replay``
+with its two ``fakeram7_256x256`` macros.
 
 Layout settings of ``hnt_tag_cpl``
 """"""""""""""""""""""""""""""""""
@@ -356,9 +521,9 @@ Checking that a row still holds
 """""""""""""""""""""""""""""""
 
 A row stays valid at a later commit as long as the RTL of the unit, the
-package and the flow's settings are those of 1f207ca. The unit's netlist is
-built from these files alone (the synthesis reads the whole file list, but
-only the unit's hierarchy enters its netlist).
+block's package and the flow's settings are those of 2c0372b. The unit's
+netlist is built from these files alone (the synthesis reads the whole file
+list, but only the unit's hierarchy enters its netlist).
 
 .. list-table::
    :header-rows: 1
@@ -391,6 +556,21 @@ only the unit's hierarchy enters its netlist).
    * - ``hnt_tag_cpl``
      - the files of ``rtl/tag/hnt_tag_cpl.f``, with the wrappers and macro
        models they use
+   * - ``hnt_dll_ctl``, ``hnt_dll_rx_dllp``, ``hnt_dll_fc``,
+       ``hnt_dll_tx_frame``, ``hnt_dll_tx_mux``
+     - the files of the unit's list in ``rtl/dll/``, with
+       ``rtl/dll/hnt_dll_pkg.sv`` in place of ``rtl/hnt_pkg.sv``
+   * - ``hnt_dll_lcrc``, ``hnt_dll_lcrc_rx``
+     - the files of ``rtl/dll/hnt_dll_lcrc.f`` and
+       ``rtl/dll/hnt_dll_pkg.sv``, and for ``hnt_dll_lcrc_rx`` its wrapper
+       in ``syn/layout/``
+   * - ``hnt_dll_replay``
+     - the files of ``rtl/dll/hnt_dll_replay.f`` and
+       ``rtl/dll/hnt_dll_pkg.sv``, with ``rtl/common/hnt_fifo.sv``,
+       ``hnt_ram_1p.sv``, ``hnt_ram_1r1w.sv`` and the macro models they use
+   * - ``hnt_dll_rx_check``
+     - the files of ``rtl/dll/hnt_dll_rx_check.f`` and
+       ``rtl/dll/hnt_dll_pkg.sv``
 
 The flow's settings are ``syn/hnt_top.sdc``, ``syn/layout/``, and the
 synthesis and layout make fragments and script in ``tools/`` (``synth.mk``,
@@ -399,12 +579,16 @@ lists the files that changed after the rows were measured:
 
 .. code-block:: sh
 
-   git diff --stat 1f207ca HEAD -- rtl syn tools/synth.mk tools/synth.tcl tools/pnr.mk tools/router
+   git diff --stat 2c0372b HEAD -- rtl syn tools/synth.mk tools/synth.tcl tools/pnr.mk tools/router
 
-A change to ``rtl/hnt_pkg.sv`` or to the flow's settings touches every row.
-A change to a unit's own files touches that row alone, and the unit must
-then be laid out again with ``make pnr-unit PNR_UNIT=UNIT``. Files that only
-Huntite-DLL uses touch no row.
+A change to ``rtl/hnt_pkg.sv`` touches every row of Huntite-TL, one to
+``rtl/dll/hnt_dll_pkg.sv`` every row of Huntite-DLL, and one to the flow's
+settings every row. A change to a unit's own files touches that row alone,
+and the unit must then be laid out again with
+``make pnr-unit PNR_UNIT=UNIT``. Changes to the report readers
+(``syn/timing_report.py``, ``syn/layout/read_reports.py``) or to the
+summary lines of the synthesis script touch no netlist, and the reader is
+run again on the unit folders.
 
 Synthesis of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -437,7 +621,7 @@ counts.
      - Area (um2)
      - Macros
    * - ``hnt_top``
-     - 77491dd
+     - b178fe8
      - +561.6
      - 0
      - 1,375.6
@@ -445,7 +629,7 @@ counts.
      - 103,762.8
      - 50
    * - ``hnt_dll_top``
-     - 77491dd
+     - b178fe8
      - +805.5
      - 0
      - 990.1
@@ -453,8 +637,9 @@ counts.
      - 31,009.0
      - 2
 
-``make synth`` took 208 s on 8 cores at 77491dd and exited with 0. The worst
-path of ``hnt_top`` still runs from ``u_completer.u_form.dw_ptr_q`` to
+``make synth`` exited with 0 at b178fe8, after 347 s on 8 cores that also
+ran layouts and gate-level tests (208 s for the same RTL at 77491dd). The
+worst path of ``hnt_top`` still runs from ``u_completer.u_form.dw_ptr_q`` to
 ``split_q`` (24 levels, fan-out up to 37), now with +561.6 ps. The worst path
 of ``hnt_dll_top`` runs from ``rst_n``, which gates ``err_event``, to that
 output port. The balanced build of the same RTL at 5788c74 gave 482,927
@@ -589,7 +774,7 @@ inverter in ``u_completer`` that drives 41 loads with 711 ps of delay.
 Reset checks of the tops
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` at 77491dd. Slacks are in picoseconds at the slow
+Measured by ``make synth`` at b178fe8. Slacks are in picoseconds at the slow
 corner, on the netlist after the buffering described under Reset timing of
 the tops.
 
@@ -604,7 +789,7 @@ the tops.
      - Worst removal
      - Result
    * - ``hnt_top``
-     - 77491dd
+     - b178fe8
      - ``u_rst_sync.sync_q[0]``, ``u_rst_sync.sync_q[1]``, through buffers
        alone
      - 3
@@ -612,7 +797,7 @@ the tops.
      - +234.7 (``fc_late_valid_q`` from ``u_rst_sync.sync_q[1]``)
      - passes
    * - ``hnt_dll_top``
-     - 77491dd
+     - b178fe8
      - ``u_rst_sync.sync_q[0]``, ``u_rst_sync.sync_q[1]``, through buffers
        alone
      - 0
@@ -636,17 +821,34 @@ slack. That run was not repeated later.
 What was not run
 ----------------
 
-- The whole of ``hnt_top`` is not laid out, so paths between units are timed
-  only by ``make synth``, before layout. So is the reset tree from the
-  synchronizer to the units, whose recovery and removal at the top's own
-  flip-flops are timed only on the netlist buffered without placement, at
-  the slow corner.
-- Removal at the units of ``hnt_dll_top`` is not timed, since the block is
-  not laid out.
+- Neither top is laid out whole, so paths between units are timed only by
+  ``make synth``, before layout. So is the reset tree from the synchronizer
+  to the units, whose recovery and removal at the top's own flip-flops are
+  timed only on the netlist buffered without placement, at the slow corner.
+- The units are laid out from a balanced synthesis of their own, while
+  ``make synth`` builds each top for speed, so the layouts are not of the
+  netlists that ``make synth`` times.
+- No equivalence check covers a whole top. Each unit's synthesized and routed
+  netlists are checked against its RTL.
 - No DRC deck beyond the router's own checks is run, and no LVS.
 - Power is the flow's estimate without switching activity from a test.
 - ``gate_random_mixed_s11`` is not run to its end on the netlist, which
-  would take hours (below).
+  would take hours (below), and no gate-level test runs on ``hnt_dll_top``.
+
+The readers of the reports have limits of their own.
+
+- That every port has a minimum and a maximum delay is set by the
+  constraint file for all ports at once, and is not checked port by port in
+  the reports.
+- ``reset_top.rpt`` with every pin written as tied off would read like a top
+  with no flip-flop of its own, which ``hnt_dll_top`` is.
+- Of ``paths.rpt`` only the first path is checked against the worst slack,
+  so a report cut after a whole path still reads.
+- The route log is read up to the router's last violation count and the end
+  of detailed routing, so a log cut after that still reads.
+- The walk from ``rst_n`` in ``reset_port.rpt`` stops at asynchronous pins,
+  so it does not list flip-flops whose data input ``rst_n`` reaches. Such
+  paths are timed as data paths with the port delays of ``rst_n``.
 
 Gate-level simulation
 ---------------------
@@ -688,12 +890,17 @@ The copy with 300 steps was run in the simulator on the RTL at 30f8855 with
 seed 11, and gave the same cycle count (22,092) and the same counts of
 checked transactions (8,730) as ``random_mixed_s11`` from the top-level list.
 
-Results at 1f207ca
+Results at b178fe8
 ~~~~~~~~~~~~~~~~~~
 
-Measured by ``make gatesim GATE_JOBS=3`` with the full list, on the netlist
-of ``make synth`` at commit 1f207ca (482,927 cells), on a machine that also
-ran the layout of the eight units and unit tests.
+Measured by ``make gatesim GATE_JOBS=2`` with a list that holds every test
+of ``syn/gate/tests.txt`` but ``gate_random_mixed_s11``, on the netlist of
+``make synth`` built for speed (489,663 cells). The tests ran on the
+netlist of an earlier ``make synth`` run of the same RTL and constraints,
+and ``make synth`` at b178fe8 wrote the same file byte for byte. The
+machine also ran the
+layouts of ``make pnr`` and a synthesis at the same time. The call exited
+with 0 after 1,176 s.
 
 .. list-table::
    :header-rows: 1
@@ -709,31 +916,29 @@ ran the layout of the eight units and unit tests.
    * - ``gate_dma_read_loop``
      - 129
      - pass
-     - 164
+     - 141
    * - ``gate_dma_write``
      - 1,515
      - pass
-     - 624
+     - 494
    * - ``gate_bar_rw``
      - 420
      - pass
-     - 234
+     - 201
    * - ``gate_random_short_s11``
      - 2,915
      - pass
-     - 1,170
-   * - ``gate_random_mixed_s11``
-     -
-     - time-out (known failure)
-     - 3,600
+     - 833
 
 ``gate_random_short_s11`` checked 1,242 transactions and took 2,915 cycles,
-as on the netlist of 95e9af1, and its change of configuration was
-acknowledged in the same cycle (2,552). The netlist ran at about 0.4 s per
-cycle, start-up included, so the 22,092 cycles of ``gate_random_mixed_s11``
-(at 30f8855) need well over the hour that each gate-level test is given. It
-stays in the list as a known failure (``dv/known_failures.txt``), and in this
-run it ended at its time-out. ``make gatesim`` exits 0 with it listed.
+as on the balanced netlists of 95e9af1 and 1f207ca, and its change of
+configuration was acknowledged in the same cycle (2,552).
+``gate_random_mixed_s11`` was not run on this netlist. On the balanced
+netlist of 1f207ca it ran at about 0.4 s per cycle, start-up included, so
+its 22,092 cycles (at 30f8855) need well over the hour that each gate-level
+test is given, and it ended there at its time-out. It stays in the list as a
+known failure (``dv/known_failures.txt``), and ``make gatesim`` exits 0 with
+it listed.
 
 The reset check was also run on a copy of the RTL whose configuration state
 machine had lost its reset value, and failed there with unknown control

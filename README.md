@@ -14,11 +14,10 @@ the controller's DMA engines and register file, with 256 read tags over a
 32 KB completion log, and splits at MPS, MRRS, 4 KB and the read completion
 boundary while the host changes those sizes under traffic.
 
-Release 1.0 of the block was made with three misses. Since then all eight
-units have met every layout goal in one `make pnr` call, but synthesis of the
-whole design still misses 425 MHz by 125.8 ps in units that meet it in their
-own layouts. The present version is therefore not called a release (see the
-known issues).
+Release 1.0 of the block was made with three misses. At the present
+version both blocks pass `make synth` and `make pnr`, the whole of each
+synthesized and timed at 425 MHz and every unit of each laid out (see the
+measured results and the known issues).
 
 ```
             +------------------------- hnt_top -------------------------+
@@ -166,9 +165,9 @@ Further targets, outside CI:
 | `make regress` | 100 seeds of the random churn test (`REGRESS_SEEDS`, `JOBS`), or of the test named by `REGRESS_TEST`, such as the long completion log mix `log_random_mix_long` |
 | `make regress-tx` | Long variants of the transmit stress tests (`dv/regress/tx_long.txt`) |
 | `make model` | The Murphi protocol models of both blocks (`doc/protocol_models.rst`, `doc/dll_protocol_models.rst`); `make model-variants` runs the data link layer models' planted faults |
-| `make synth` | Synthesis and timing of Huntite-TL at the slow corner |
-| `make synth-dll` | Synthesis and timing of Huntite-DLL at the slow corner |
-| `make pnr` | Layout of each Huntite-TL unit under the OpenROAD flow scripts, with equivalence checks (`doc/implementation.rst`) |
+| `make synth` | Synthesis and timing of both tops at the slow corner, Huntite-TL then Huntite-DLL |
+| `make synth-tl`, `make synth-dll` | The same for one block |
+| `make pnr` | Layout of every unit of both blocks under the OpenROAD flow scripts, with equivalence checks (`doc/implementation.rst`); `make pnr-unit PNR_UNIT=<unit>` lays out one |
 | `make gatesim` | Gate-level tests on the synthesized Huntite-TL netlist |
 | `make rtl-equiv` | Equivalence of a reworked module with the netlist of its earlier version |
 | `make vectors` | Regenerates the cocotbext-pcie header vectors |
@@ -178,18 +177,27 @@ The data link layer's longer seed list `dv/dll/tests_long.txt` runs with
 `dv/tests/cases/` are written by `dv/dll/crc/gen_crc_vectors.py` from an
 independent CRC-32, and its LCRC tables by `rtl/dll/gen/lcrc_tables.py`.
 
-Every Huntite-TL unit is laid out from one flow configuration,
-`syn/layout/config.mk`, and one constraint file, `syn/hnt_top.sdc`, which
-`make synth-dll` also reads. The tools behind each step and their versions
-are listed in `tools/README.rst`.
+Both blocks are past 40,000 cells (`hnt_top` about 490,000, `hnt_dll_top`
+about 173,000), so each is laid out unit by unit. `make synth` synthesizes
+and times each top whole, and `make pnr` lays out every unit of both blocks
+as a top of its own, with its own ports: the eight units of Huntite-TL and
+the nine unit instances of Huntite-DLL, the receive-side LCRC through the
+wrapper `syn/layout/hnt_dll_lcrc_rx.sv` with that instance's parameters.
+Every unit is laid out from one flow configuration, `syn/layout/config.mk`,
+and one constraint file, `syn/hnt_top.sdc`, which `make synth` also reads.
+The tools behind each step and their versions are listed in
+`tools/README.rst`.
 
 ## Measured results
 
 ### Huntite-TL
 
 Figures from the simulator (`make test`, in the CI run at `d5c8e92`) unless
-stated. Huntite-TL's RTL is the same at `1f207ca`, where synthesis, layout
-and the gate-level tests were run. The requirement is in the third column.
+stated. Huntite-TL's RTL is the same at `b178fe8`, where synthesis was run,
+and at `2c0372b`, where every unit of both blocks was laid out. No layout was
+run again after `2c0372b`, because the later commits change only the report
+readers, the last lines of some reports and documents. The requirement is in
+the third column.
 
 | Result | Measured | Target | Make target (test) |
 | --- | --- | --- | --- |
@@ -205,11 +213,11 @@ and the gate-level tests were run. The requirement is in the third column.
 | Mutants | 31 rows (30 drawn, and m36, which brings back the fault of m25): 26 killed, 4 proved equivalent (m05, m17, m31, m33), 1 survivor waived (m36), at `1cee295` | every row killed or proved equivalent, at most two waived | `make mutants` (`doc/mutants.rst`) |
 | Line and branch coverage of the RTL | 99.5 % of lines (3,462 of 3,481), 96.8 % of branches (1,454 of 1,502), all 26 cover points hit, from the 195 tests that passed under Verilator | 90 % | `make coverage` |
 | Formal proofs | every task passes; the append writer, the class arbiter's contract and its progress bound (a candidate class is chosen within 2,913 cycles with enable high for P and Cpl, 22,881 for NP and Msg) and the tag table proved by induction, the arbiter's order and credit proofs bounded at 9 and 8 steps, the request unit's at 17 | no failure | `make formal` (`doc/formal.rst`) |
-| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | -125.8 ps on 11 endpoints (`u_completer`, `u_tx_arb`, `u_tag_cpl`), estimate after buffering and sizing +9.5 ps, at `1f207ca` | no negative slack | `make synth`, missed |
-| Synthesis size | 482,927 cells, 50 macros, at `1f207ca` | none | `make synth` |
-| Reset checks of `hnt_top` on the synthesized netlist | `rst_n` reaches only the reset synchronizer; recovery +2,111.0 ps and removal +204.2 ps at the top's own flops, at `1f207ca` | only the synchronizer, no negative slack | `make synth` |
-| Layout of each unit at both corners | one call over all eight units at `1f207ca` (1,657 s, two units at a time): every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both equivalence checks passing in every unit; the tightest are `hnt_tag_cpl` (WC setup +54.4 ps, BC hold +9.8 ps) and `hnt_rx_fc` (BC hold +6.2 ps) | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
-| Gate-level tests on the synthesized netlist | at `1f207ca`: reset from X, `dma_read_loop`, `dma_write`, `bar_rw` and `gate_random_short_s11` (40 random steps) pass; `gate_random_mixed_s11` ends at its one-hour time-out (known issue) | pass | `make gatesim` |
+| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | +561.6 ps, no failing endpoint, built for speed; period estimated after buffering and sizing 1,375.6 ps; at `b178fe8` | no negative slack | `make synth` |
+| Synthesis size | 489,663 cells, 103,762.8 um2, 50 macros, at `b178fe8` | none | `make synth` |
+| Reset checks of `hnt_top` on the synthesized netlist | `rst_n` reaches only the two flops of the reset synchronizer; recovery +2,077.9 ps and removal +234.7 ps at the top's own flops, at `b178fe8` | only the synchronizer, no negative slack | `make synth` |
+| Layout of each unit at both corners | plain `make pnr` over all 17 units of both blocks at `2c0372b` (3,344 s, one unit at a time): every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, recovery and removal timed at every reset pin in use, both equivalence checks passing in every unit; the tightest are `hnt_tag_cpl` (WC setup +54.4 ps, BC hold +9.8 ps) and `hnt_rx_fc` (BC hold +6.2 ps) | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
+| Gate-level tests on the synthesized netlist | on the netlist of `make synth` at `b178fe8`: reset from X, `dma_read_loop`, `dma_write`, `bar_rw` and `gate_random_short_s11` (40 random steps) pass; `gate_random_mixed_s11` was not run on it, and on the netlist of `1f207ca` it ended at its one-hour time-out (known issue) | pass | `make gatesim` |
 | Murphi tag protocol, check pipeline, log line and log bank models | 290,048, 23,122, 286,528 and 5,699,920 states, no error | no error | `make model` |
 
 ### Huntite-DLL
@@ -230,7 +238,9 @@ counting of each figure is stated in `doc/dll_interface.rst`.
 | Replay buffer when new TLPs stall, 4 KB writes at MPS 256 | 56 TLPs, 504 lanes | 56 TLPs (the specification's coverage) | `make test` (`dll_replay_full`) |
 | Mutants | 30 rows: 29 killed, 1 proved equivalent (d12), no survivor, at `1cee295` | every row killed or proved equivalent, at most two waived | `make mutants` (`doc/mutants.rst`) |
 | Formal proofs | the eight Ack and Nak slots of a cycle equal a slot-by-slot reference, proved by induction at full size; the framer's sequence numbers proved by induction; the framer's lanes (no beat or lane lost, taken twice or reordered, one data bit tracked) bounded at 14 steps with one-lane TLPs, and with free TLP lengths and the ring room check at 10 steps | no failure | `make formal` (`doc/formal.rst`) |
-| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | +67.5 ps, no failing endpoint, estimate after buffering and sizing +1.3 ps; 165,846 cells, 2 macros, at `7163782` | no negative slack | `make synth-dll` |
+| Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | +805.5 ps, no failing endpoint, built for speed; period estimated after buffering and sizing 990.1 ps; 172,844 cells, 31,009.0 um2, 2 macros, at `b178fe8` | no negative slack | `make synth` (`make synth-dll`) |
+| Reset checks of `hnt_dll_top` on the synthesized netlist | `rst_n` reaches only the two flops of the reset synchronizer; no flop outside the units and the synchronizer, at `b178fe8` | only the synchronizer, no negative slack | `make synth` |
+| Layout of each unit at both corners | in the same `make pnr` call at `2c0372b`, all nine units: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, recovery and removal timed at every reset pin in use, both equivalence checks passing in every unit; the tightest are `hnt_dll_replay` (WC setup +139.3 ps, BC hold +14.4 ps) and `hnt_dll_lcrc` (BC hold +22.7 ps) | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
 | Murphi Ack/Nak message model | 1,192,128 states, no error, no deadlock | no error | `make model` |
 | Murphi replay pipeline model | 118,897 states, no error, no deadlock | no error | `make model` |
 
@@ -248,22 +258,20 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
 
 ### Huntite-TL
 
-- Synthesis misses 425 MHz by 125.8 ps on 11 endpoints (`make synth` at
-  `1f207ca`). The worst path is in the completion former
-  (`u_completer.u_form.dw_ptr_q` to `split_q`, 28 levels, an inverter with
-  41 loads), whose RTL has not changed since the release, and the others
-  are in the transmit arbiter and the completion log. Every unit meets the
-  clock in its own layout. Earlier attempts on the failing units moved the
-  whole-design figure by hundreds of picoseconds between nearly identical
-  RTL (from -15.0 to -769.8 ps), and a change of the reset constraints
-  alone moved it from -124.7 to -266.0 ps, because synthesis leaves nets of
-  tens to hundreds of loads unbuffered for the layout. Its own estimate
-  after buffering and sizing was positive in every run (+9.5 ps at
-  `1f207ca`).
 - No top is laid out whole, so the reset tree from the synchronizer to the
   units is timed only on the synthesized netlist buffered without
   placement, at the slow corner, and paths between units only by
-  `make synth`.
+  `make synth`, before layout. The units are laid out from a balanced
+  synthesis of their own, while `make synth` builds each top for speed, so
+  no layout is of the netlist that `make synth` times.
+- The report readers of `make synth` and `make pnr` do not check port by
+  port that every port has a minimum and a maximum delay (the constraint
+  file sets them for all ports at once), cannot tell a reset report with
+  every pin written as tied off from a top with no flip-flop of its own,
+  check only the first path of the synthesis path report and the router's
+  log only up to the end of detailed routing, and do not list flip-flops
+  whose data input `rst_n` reaches (`doc/implementation.rst`, What was not
+  run).
 - The completion log alone reaches 40.0 bytes per cycle for 4 KB reads
   completed in any order (`tag_cpl_throughput_any_order`), with a few tenths
   either way seen as the stimulus timing shifts, against at least 40. The
@@ -277,8 +285,10 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
   function reset is asserted, so a poisoned or mismatched completion judged
   in those cycles (its tag is being retired) is dropped without an event.
 - The gate-level random test (`gate_random_mixed_s11`) needs several hours
-  on the netlist and ends at its one-hour time-out. Its short variant
-  `gate_random_short_s11` passes on the netlist of `1f207ca` in 20 minutes.
+  on the netlist and ended at its one-hour time-out on the netlist of
+  `1f207ca`. It was not run on the netlist built for speed. Its short
+  variant `gate_random_short_s11` passes on the netlist of `b178fe8` in 14
+  minutes.
 - The arbiter's split into `hnt_tx_arb_out` and `hnt_tx_arb_drain` was not
   proved equivalent to the arbiter before it: equivalence checking gave no
   answer within 1,800 s, nor did the open tools. It rests on the unit and
@@ -303,7 +313,7 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
 - The FLR acknowledge waits until the completions of answered requests are
   queued, so completion credits withheld by the link partner can delay it
   past 512 cycles. No test measures the withheld case.
-- The design is about 483,000 cells. A third of the gates are in the
+- The design is about 490,000 cells. A third of the gates are in the
   completion log's line store, which drains up to four lines a cycle.
 - The credit input keeps InitFC strobes that come while the block leaves
   `rst_n` in two flops without reset. They are cleared by the edge that
@@ -324,9 +334,9 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
 
 ### Huntite-DLL
 
-- No layout of Huntite-DLL has been made. It is synthesized and timed as a
-  whole (`make synth-dll`), and equivalence checking and gate-level tests
-  have not been run on it.
+- Huntite-DLL is laid out unit by unit, and each unit's netlists are
+  checked against its RTL, but no equivalence check covers the whole of
+  `hnt_dll_top`, and no gate-level test runs on its netlist.
 - With Acks 300 cycles after each TLP, the replay buffer (512 lanes) holds
   less than 300 cycles of 4 KB writes at the full rate, so new TLPs stall in
   bursts while it waits for Acks. The figure over the whole run meets the
