@@ -248,8 +248,8 @@ counting of each figure is stated in `doc/dll_interface.rst`.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Whole suite | 352 passed (196 of Huntite-TL, 156 of Huntite-DLL), 0 failed, no listed known failure failed, in the CI run at `4498402` | every test passes | `make test` |
-| CI on a clean clone with an empty HOME | passed in 1,279 s at `4498402` on an 8-core machine: lint 20 s, elab 2 s, formal 444 s, mutants 650 s (every row of both tables) and test 163 s one after another, and coverage (1,057 s) beside them | about 30 minutes | `.ci/run` |
+| Whole suite | 352 passed (196 of Huntite-TL, 156 of Huntite-DLL), 0 failed, no listed known failure failed, in the CI run at `b61ce9a` | every test passes | `make test` |
+| CI on a clean clone with an empty HOME | passed in 1,616 s at `b61ce9a` on an 8-core machine: lint 31 s, elab 4 s, formal 641 s, mutants 763 s (every row of both tables) and test 177 s one after another, and coverage (1,186 s) beside them | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
