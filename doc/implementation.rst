@@ -586,9 +586,9 @@ A change to ``rtl/hnt_pkg.sv`` touches every row of Huntite-TL, one to
 settings every row. A change to a unit's own files touches that row alone,
 and the unit must then be laid out again with
 ``make pnr-unit PNR_UNIT=UNIT``. Changes to the report readers
-(``syn/timing_report.py``, ``syn/layout/read_reports.py``) or to the
-summary lines of the synthesis script touch no netlist, and the reader is
-run again on the unit folders.
+(``syn/timing_report.py``, ``syn/layout/read_reports.py`` and their common
+``syn/report_common.py``) or to the summary lines of the synthesis script
+touch no netlist, and the reader is run again on the unit folders.
 
 Synthesis of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -5,6 +5,8 @@ import re
 import sys
 from pathlib import Path
 
+from report_common import NUMBER, UNTIMED_SLACK, ReportError, check_clock, negative, read_lines
+
 # Unit instances of each top
 UNITS = {
     "hnt_top": (
@@ -31,16 +33,10 @@ UNITS = {
 }
 units = ()
 
-CLOCK = "clk"
-CLOCK_PERIOD = 2353.0  # ps, 425 MHz
 SYNCHRONIZER = "u_rst_sync"
 SYNCHRONIZER_FLOPS = 2
-# A slack this large means that no path was timed.
-UNTIMED_SLACK = 1e6
 
 SUMMARY_KEYS = ("wns", "tns", "cells", "area", "macros", "estimate_period")
-
-NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 
 ENDPOINT_LINE = re.compile(
     rf"^Endpoint (?P<end>\S+), slack (?P<slack>{NUMBER})(?:, from (?P<start>\S+))?$"
@@ -68,21 +64,6 @@ RESET_CHECKS = ("recovery", "removal")
 # Cells that carry sums and compares, so that a path through a chain of them
 # reads as arithmetic.
 ARITHMETIC_CELLS = re.compile(r"^(FA|HA|MAJ|XOR|XNOR)")
-
-
-class ReportError(Exception):
-    pass
-
-
-def negative(value):
-    """True for a negative figure, also one that was printed as -0.0."""
-    return value < 0 or math.copysign(1.0, value) < 0
-
-
-def read_lines(path):
-    if not path.is_file():
-        raise ReportError(f"{path}: report is missing")
-    return path.read_text().splitlines()
 
 
 def is_comment(line):
@@ -130,13 +111,9 @@ def read_summary(path):
         raise ReportError(f"{path}: no value for {', '.join(missing)}")
     if values["design"] not in UNITS:
         raise ReportError(f"{path}: {values['design']} is not a top of this project")
-    if list(clocks) != [CLOCK]:
-        raise ReportError(f"{path}: clocks are {sorted(clocks)}, not {CLOCK} alone")
-    if not math.isclose(clocks[CLOCK], CLOCK_PERIOD, abs_tol=1e-3):
-        raise ReportError(f"{path}: {CLOCK} has a period of {clocks[CLOCK]} ps, not {CLOCK_PERIOD}")
+    values["period"] = check_clock(path, clocks)
     if values["wns"] >= UNTIMED_SLACK:
         raise ReportError(f"{path}: no path is timed (worst slack {values['wns']})")
-    values["period"] = clocks[CLOCK]
     return values
 
 

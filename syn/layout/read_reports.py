@@ -5,6 +5,10 @@ import re
 import sys
 from pathlib import Path
 
+# The common pieces of both report readers stand one folder up.
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from report_common import NUMBER, UNTIMED_SLACK, ReportError, check_clock, negative, read_lines  # noqa: E402
+
 CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
 
@@ -28,13 +32,6 @@ UNITS = (
     "hnt_dll_rx_check",
     "hnt_dll_tx_mux",
 )
-
-CLOCK = "clk"
-CLOCK_PERIOD = 2353.0  # ps, 425 MHz
-# A slack this large means that no path was timed.
-UNTIMED_SLACK = 1e6
-
-NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 
 SIGNOFF_LINES = {
     "design": re.compile(r"^design (?P<value>\S+)$"),
@@ -78,21 +75,6 @@ SECONDS_LINE = re.compile(r"^(?P<step>synthesis|layout|equivalence) (?P<seconds>
 EXIT_LINE = re.compile(r"^(?P<check>reference|synthesized|routed) (?P<code>\d+|missing)$")
 
 
-class ReportError(Exception):
-    pass
-
-
-def negative(value):
-    """True for a negative figure, also one that was printed as -0.0."""
-    return value < 0 or math.copysign(1.0, value) < 0
-
-
-def read_lines(path):
-    if not path.is_file():
-        raise ReportError(f"{path}: report is missing")
-    return path.read_text().splitlines()
-
-
 def read_signoff(path):
     values = {"slack": {}, "clock": {}}
     for number, line in enumerate(read_lines(path), 1):
@@ -127,11 +109,7 @@ def read_signoff(path):
             worst = values["slack"][(corner, side)][0]
             if not abs(worst) < UNTIMED_SLACK:
                 raise ReportError(f"{path}: no path is timed for {side} at corner {corner}")
-    if list(values["clock"]) != [CLOCK]:
-        raise ReportError(f"{path}: clocks are {sorted(values['clock'])}, not {CLOCK} alone")
-    period = values["clock"][CLOCK]
-    if not math.isclose(period, CLOCK_PERIOD, abs_tol=1e-3):
-        raise ReportError(f"{path}: {CLOCK} has a period of {period} ps, not {CLOCK_PERIOD}")
+    check_clock(path, values["clock"])
     reset = values["async_pins"]
     if reset["value"] == 0:
         raise ReportError(f"{path}: no asynchronous pin is driven by a signal")
@@ -145,11 +123,11 @@ def read_signoff(path):
 
 def count_failing(path, worst, total):
     slacks = []
-    lines = [line for line in read_lines(path) if line.strip()]
-    if not lines:
+    lines = read_lines(path)
+    if not any(line.strip() for line in lines):
         raise ReportError(f"{path}: report is empty")
     no_paths = False
-    for number, line in enumerate(read_lines(path), 1):
+    for number, line in enumerate(lines, 1):
         if line == "No paths found.":
             no_paths = True
         if not line.strip() or any(pattern.match(line) for pattern in ENDPOINT_SKIP):
