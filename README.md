@@ -14,10 +14,11 @@ the controller's DMA engines and register file, with 256 read tags over a
 32 KB completion log, and splits at MPS, MRRS, 4 KB and the read completion
 boundary while the host changes those sizes under traffic.
 
-Release 1.0 of the block was made with three misses. At the present
-version both blocks pass `make synth` and `make pnr`, the whole of each
-synthesized and timed at 425 MHz and every unit of each laid out (see the
-measured results and the known issues).
+Release 1.0 of the block was made with three misses. Both blocks now pass
+`make synth` (run at `b178fe8`) and `make pnr` (run at `2c0372b`), whose RTL
+is that of the present version, the whole of each synthesized and timed at
+425 MHz and every unit of each laid out (see the measured results and the
+known issues).
 
 ```
             +------------------------- hnt_top -------------------------+
@@ -192,12 +193,12 @@ The tools behind each step and their versions are listed in
 
 ### Huntite-TL
 
-Figures from the simulator (`make test`, in the CI run at `d5c8e92`) unless
-stated. Huntite-TL's RTL is the same at `b178fe8`, where synthesis was run,
-and at `2c0372b`, where every unit of both blocks was laid out. No layout was
-run again after `2c0372b`, because the later commits change only the report
-readers, the last lines of some reports and documents. The requirement is in
-the third column.
+Figures from the simulator (`make test`, in the CI run at `b61ce9a`) unless
+stated. Huntite-TL's RTL is the same at `b178fe8`, where synthesis and the
+gate-level tests were run, and at `2c0372b`, where every unit of both blocks
+was laid out. No layout was run again after `2c0372b`, because the later
+commits change only the report readers, the format of some synthesis reports
+and documents. The requirement is in the third column.
 
 | Result | Measured | Target | Make target (test) |
 | --- | --- | --- | --- |
@@ -207,23 +208,23 @@ the third column.
 | Completion log alone, 4 KB reads completed in any order | 40.0 bytes/cycle | at least 40 | `make test` (`tag_cpl_throughput_any_order`), listed as a known issue |
 | Short TLPs per transmit beat, queued reads and 1-DW completions released together | 1.39 per beat | none given (two starts per beat) | `make test` (`ab4_two_starts`) |
 | BAR read latency, last receive beat to first completion beat, less the target's own latency | 9 cycles | at most 10 | `make test` (`bar_latency`) |
-| Worst configuration acknowledge under full traffic | 72 cycles | at most 512 | `make test` (`reconfig_latency`; `tx_reconfig_under_load` 70) |
+| Worst configuration acknowledge under full traffic | 97 cycles | at most 512 | `make test` (`tx_reconfig_under_load`; `reconfig_latency` 72) |
 | Bus Master Enable clear while the data of an aborted 64 KB write is discarded | 8 cycles | at most 512 | `make test` (`rw2_bme_clear_discard`) |
-| Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed, at `1f207ca` | every seed passes | `make regress` |
+| Random churn regression (configuration changes, FLR, link down, replay waits, nullified TLPs, late credits) | 100 seeds, 100 passed, at `1f5e746` | every seed passes | `make regress` |
 | Mutants | 31 rows (30 drawn, and m36, which brings back the fault of m25): 26 killed, 4 proved equivalent (m05, m17, m31, m33), 1 survivor waived (m36), at `1cee295` | every row killed or proved equivalent, at most two waived | `make mutants` (`doc/mutants.rst`) |
 | Line and branch coverage of the RTL | 99.5 % of lines (3,462 of 3,481), 96.8 % of branches (1,454 of 1,502), all 26 cover points hit, from the 195 tests that passed under Verilator | 90 % | `make coverage` |
-| Formal proofs | every task passes; the append writer, the class arbiter's contract and its progress bound (a candidate class is chosen within 2,913 cycles with enable high for P and Cpl, 22,881 for NP and Msg) and the tag table proved by induction, the arbiter's order and credit proofs bounded at 9 and 8 steps, the request unit's at 17 | no failure | `make formal` (`doc/formal.rst`) |
+| Formal proofs | every task passes; the append writer, the class arbiter's contract and its progress bound (a candidate class is chosen within 2,913 cycles with enable high for P and Cpl, 22,881 for NP and Msg) and the tag table proved by induction, the arbiter's order and credit proofs bounded at 9 steps with posted TLPs only and at 8 steps with every class, resets and credit updates, the request unit's at 17 | no failure | `make formal` (`doc/formal.rst`) |
 | Synthesis at 425 MHz, ASAP7 slow corner, worst setup slack | +561.6 ps, no failing endpoint, built for speed; period estimated after buffering and sizing 1,375.6 ps; at `b178fe8` | no negative slack | `make synth` |
 | Synthesis size | 489,663 cells, 103,762.8 um2, 50 macros, at `b178fe8` | none | `make synth` |
 | Reset checks of `hnt_top` on the synthesized netlist | `rst_n` reaches only the two flops of the reset synchronizer; recovery +2,077.9 ps and removal +234.7 ps at the top's own flops, at `b178fe8` | only the synchronizer, no negative slack | `make synth` |
 | Layout of each unit at both corners | plain `make pnr` over all 17 units of both blocks at `2c0372b` (3,344 s, one unit at a time): every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, recovery and removal timed at every reset pin in use, both equivalence checks passing in every unit; the tightest are `hnt_tag_cpl` (WC setup +54.4 ps, BC hold +9.8 ps) and `hnt_rx_fc` (BC hold +6.2 ps) | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
-| Gate-level tests on the synthesized netlist | on the netlist of `make synth` at `b178fe8`: reset from X, `dma_read_loop`, `dma_write`, `bar_rw` and `gate_random_short_s11` (40 random steps) pass; `gate_random_mixed_s11` was not run on it, and on the netlist of `1f207ca` it ended at its one-hour time-out (known issue) | pass | `make gatesim` |
+| Gate-level tests on the synthesized netlist | on the netlist of `make synth` at `b178fe8`: reset from X, `dma_read_loop`, `dma_write`, `bar_rw` and `gate_random_short_s11` (40 random steps) pass; `gate_random_mixed_s11` was not run on it, and on the netlist of `1f207ca` it ended at its one-hour time-out (known issue) | pass | `make gatesim` (with a `GATE_TESTS` list that leaves out `gate_random_mixed_s11`) |
 | Murphi tag protocol, check pipeline, log line and log bank models | 290,048, 23,122, 286,528 and 5,699,920 states, no error | no error | `make model` |
 
 ### Huntite-DLL
 
 Figures from the simulator (`make test`, test names in `dv/dll/tests.txt`
-and `dv/dll/tests_extra.txt`, in the CI run at `d5c8e92`) unless stated. The
+and `dv/dll/tests_extra.txt`, in the CI run at `b61ce9a`) unless stated. The
 counting of each figure is stated in `doc/dll_interface.rst`.
 
 | Result | Measured | Target | Make target (test) |
@@ -253,8 +254,9 @@ counting of each figure is stated in `doc/dll_interface.rst`.
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests named here stay in the suite
-and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
+Each line gives the issue and its reason. Tests named here that fail stay in
+the suite and are listed in `dv/known_failures.txt` (`dv/dll/known_failures.txt`
+lists none at present).
 
 ### Huntite-TL
 
@@ -275,7 +277,7 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
 - The completion log alone reaches 40.0 bytes per cycle for 4 KB reads
   completed in any order (`tag_cpl_throughput_any_order`), with a few tenths
   either way seen as the stimulus timing shifts, against at least 40. The
-  test passes in the CI run at `d5c8e92` (under Verilator it failed there
+  test passes in the CI run at `b61ce9a` (under Verilator it failed there
   and was left out of coverage) and stays listed. Finished reads held behind the
   last one to complete drain after it, one beat a cycle. At the top level
   the receive target is met in order and in random tag order.
@@ -298,6 +300,10 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
   Progress is proved for the class arbiter alone, not from a queue to the
   link. The order proof of the request unit has no function reset or
   configuration change.
+- The arbiter's cover task took 640 s of its 780 s limit in the CI run at
+  `b61ce9a`, with the other proofs and coverage running beside it. On a
+  slower or busier machine it could reach the limit, which fails
+  `make formal`.
 - The completion log's write buffer is argued to hold at most 11 of its 16
   lines, and an assertion checks that it never overflows. The Murphi model
   of the bank rule runs at three banks of two lines, and the rule's closed
@@ -347,10 +353,11 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
   killed only by a unit test that releases the unit's `rst_n` with its link
   reset low, which cannot happen inside the block, where the link reset is
   high from `rst_n` on. d14 is caught by an assertion inside the replay unit
-  rather than at a port. The proof of d12 closes in about 200 s, but on a
-  fault that is not equivalent it took 1,714 s with two solver jobs, so a
-  change that broke that row could end at the 1,800 s proof limit as a proof
-  error rather than as a survivor (the run fails either way).
+  rather than at a port. The proof of d12 closed in 295 s in the CI run at
+  `b61ce9a`, but on a fault that is not equivalent it took 1,714 s with two
+  solver jobs, so a change that broke that row could end at the 1,800 s
+  proof limit as a proof error rather than as a survivor (the run fails
+  either way).
 - The replay unit departs from the modelled pipeline in two points: it reads
   lanes in ring order rather than record by record, and a restart takes
   effect once the TLP open on the port has been sent rather than read. The
@@ -376,8 +383,8 @@ and are listed in `dv/known_failures.txt` or `dv/dll/known_failures.txt`.
   model cuts TLPs to 1 or 6 lanes and leaves out DLLPs in the output beat.
 - The framer's lane proof is bounded at 14 steps with one-lane TLPs and at
   10 steps with free TLP lengths, and the rest of the replay unit and the
-  other units have no proof. The 14-step task takes about 330 s of its
-  780 s limit.
+  other units have no proof. The 14-step task took 524 s of its 780 s
+  limit in the CI run at `b61ce9a`.
 - The Murphi replay pipeline model was not run again after the replay
   buffer came to count each TLP's own lanes, and it does not model that
   count.
