@@ -379,7 +379,8 @@ lists none at present).
   it (`dll_window_2048` checks the buffer limit instead).
 - The Murphi message model sends TLPs one way only (two ways did not finish
   in five minutes), and does not separate the duplicate boundary at exactly
-  half the sequence space, which has no directed test either. The pipeline
+  half the sequence space (the directed test `dll_c1_dup_under_nak_scheduled`
+  sends the oldest of 2,048 unacknowledged TLPs again). The pipeline
   model cuts TLPs to 1 or 6 lanes and leaves out DLLPs in the output beat.
 - The framer's lane proof is bounded at 14 steps with one-lane TLPs and at
   10 steps with free TLP lengths, and the rest of the replay unit and the
