@@ -300,10 +300,11 @@ lists none at present).
   Progress is proved for the class arbiter alone, not from a queue to the
   link. The order proof of the request unit has no function reset or
   configuration change.
-- The arbiter's cover task took 640 s of its 780 s limit in the CI run at
-  `b61ce9a`, with the other proofs and coverage running beside it. On a
-  slower or busier machine it could reach the limit, which fails
-  `make formal`.
+- The tasks of one proof file run one after another, and the arbiter's
+  cover task, the last of its file, ended 640 s after the file started,
+  against its 780 s limit, in the CI run at `b61ce9a` with the other proofs
+  and coverage running beside it. On a slower or busier machine it could
+  reach the limit, which fails `make formal`.
 - The completion log's write buffer is argued to hold at most 11 of its 16
   lines, and an assertion checks that it never overflows. The Murphi model
   of the bank rule runs at three banks of two lines, and the rule's closed
@@ -384,8 +385,10 @@ lists none at present).
   model cuts TLPs to 1 or 6 lanes and leaves out DLLPs in the output beat.
 - The framer's lane proof is bounded at 14 steps with one-lane TLPs and at
   10 steps with free TLP lengths, and the rest of the replay unit and the
-  other units have no proof. The 14-step task took 524 s of its 780 s
-  limit in the CI run at `b61ce9a`.
+  other units have no proof. In the CI run at `b61ce9a` the 14-step task
+  ended 524 s and the cover task, the last of the file, 629 s after the
+  file started, against the 780 s limit, so the same risk applies as to
+  the arbiter's cover task.
 - The Murphi replay pipeline model was not run again after the replay
   buffer came to count each TLP's own lanes, and it does not model that
   count.
