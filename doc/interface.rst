@@ -4,7 +4,8 @@ Huntite-TL interface specification
 Huntite-TL is the transaction layer of a PCIe endpoint with one function on
 VC0. It sits between the data link layer (DLL), the controller's DMA engines
 and its register file. Every port is synchronous to ``clk``, the core clock
-(425 MHz), and every type named here is defined in ``hnt_pkg``.
+(425 MHz), and every type named here other than the type parameters of
+``hnt_top`` is defined in ``hnt_pkg``.
 
 This note states what is seen at the ports, fully enough to verify the block
 from. Field encodings of the TLP headers follow the PCI Express Base
@@ -28,6 +29,47 @@ Conventions
 
 Ports
 -----
+
+Parameters
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``tgt_req_t`` (type)
+     - ``hnt_tgt_req_t``
+     - Type of ``tgt_p_req`` and ``tgt_np_req``.
+   * - ``tgt_rsp_t`` (type)
+     - ``hnt_tgt_rsp_t``
+     - Type of ``tgt_rsp``.
+   * - ``dma_wr_req_t`` (type)
+     - ``hnt_dma_wr_req_t``
+     - Type of ``dma_wr_req``.
+   * - ``dma_rd_req_t`` (type)
+     - ``hnt_dma_rd_req_t``
+     - Type of ``dma_rd_req``.
+   * - ``TimeoutShift`` (``int unsigned``)
+     - 0
+     - Shortens the completion timeout and the tag quarantine for simulation.
+       A read times out on the third prescaler tick after its TLP is sent, and
+       a retired tag leaves quarantine on the third tick after it was retired,
+       so each lasts between 2P and 3P cycles. A tick in the cycle of a
+       completion for the read's tag does not count. The tick period P is
+       ``C >> TimeoutShift`` cycles, and at least 1, where ``C`` depends on
+       ``cpl_timeout_range``: 10,625 for 1h, 425,000 for 2h, 4,250,000 for
+       5h, 17,000,000 for 6h, 63,750,000 for 9h, 255,000,000 for Ah,
+       1,062,500,000 for Dh, 4,250,000,000 for Eh and while
+       ``cpl_timeout_dis`` is set, and 425,000 for every other encoding. Any
+       value elaborates, but only 0 keeps the timeout inside its Device
+       Control 2 range.
+
+A replacement for one of the four types must be a packed struct that contains
+every field of the default type, with the same name and width. The block
+drives any other field of a target request with zero, and ignores any other
+field of a target response or a DMA request.
 
 Clock and reset
 ~~~~~~~~~~~~~~~
@@ -101,7 +143,7 @@ DLL transmit
      - As on the receive side.
    * - ``tx_wait``
      - in
-     - Replay-buffer wait. A beat transfers in a cycle with ``tx_valid`` high
+     - Wait from the DLL. A beat transfers in a cycle with ``tx_valid`` high
        and ``tx_wait`` low. Otherwise the beat is held unchanged.
 
 The block sends each TLP as consecutive beats with no idle beat inside a TLP
@@ -138,7 +180,7 @@ Credit path
    * - ``fc_limit`` (``hnt_fc_cnt_t``)
      - in
      - Link-partner credit limits (CREDIT_LIMIT) for posted, non-posted and
-       completion headers (8 bits) and data (12 bits).
+       completion headers and data.
    * - ``fc_limit_valid``
      - in
      - ``fc_limit`` holds new values. The first strobe after ``fc_link_up``
@@ -153,6 +195,10 @@ Credit path
    * - ``fc_update_ack``
      - in
      - The DLL has taken ``fc_alloc`` in this cycle.
+
+``hnt_fc_cnt_t`` holds ``ph``, ``pd``, ``nph``, ``npd``, ``cplh`` and ``cpld``
+in this order from the most significant end, 8 bits for each header field and
+12 bits for each data field (60 bits in all).
 
 At link up the block advertises 32 posted header and 128 posted data credits,
 16 non-posted header and 16 non-posted data credits, and infinite completion
@@ -189,18 +235,19 @@ Configuration
        next cycle.
    * - ``err_event[7:0]``
      - out
-     - One-cycle pulse per error type (bit order of ``err_e``). Several errors
-       of one type in one cycle give one pulse. It pulses at most 96 cycles
-       after the received TLP's end beat, the target response or the credit
-       strobe that causes it. A Completion Timeout pulses within its timeout
-       range.
+     - One-cycle pulse per error type (bit order of ``err_e``, see
+       `Errors`_). Several errors of one type in one cycle give one pulse. It
+       pulses at most 96 cycles after the received TLP's end beat, the target
+       response or the credit strobe that causes it. With ``TimeoutShift`` 0, a
+       Completion Timeout pulses within its timeout range.
    * - ``err_advisory[7:0]``
      - out
      - With ``err_event``, the event was handled as Advisory Non-Fatal.
-   * - ``hdr_log_valid``, ``hdr_log[127:0]``, ``hdr_log_type``
+   * - ``hdr_log_valid``, ``hdr_log[127:0]``, ``hdr_log_type`` (``err_e``)
      - out
-     - Header log of the first uncorrectable error with a header. For a 3-DW
-       header, ``hdr_log[127:96]`` is undefined.
+     - Header log of the first uncorrectable error with a header, and its
+       error type. ``hdr_log`` holds header DWs 0 to 3 with DW 0 in bits 31:0.
+       For a 3-DW header, ``hdr_log[127:96]`` is undefined.
    * - ``hdr_log_release``
      - in
      - One-cycle pulse. Clears the header log so the next error can be logged.
@@ -253,9 +300,9 @@ Fields of ``hnt_cfg_t``:
 Target
 ~~~~~~
 
-Two request channels and one response channel. The struct types are parameters
-of ``hnt_top`` (``tgt_req_t`` and ``tgt_rsp_t``), and any replacement must have
-the fields below.
+Two request channels and one response channel. Their struct types are the
+parameters ``tgt_req_t`` and ``tgt_rsp_t``, whose default fields are given
+below.
 
 .. list-table::
    :header-rows: 1
@@ -326,6 +373,7 @@ DMA write
      - Dir
      - Description
    * - ``dma_wr_req_valid``, ``dma_wr_req_ready``, ``dma_wr_req``
+       (``dma_wr_req_t``)
      - in, out, in
      - Write request: ``addr`` (64-bit byte address), ``len`` (bytes, 1 to
        65,536), ``id``, ``ro`` and ``ns`` (attributes wanted).
@@ -336,7 +384,7 @@ DMA write
        ``64k`` to ``64k+63`` of the request. A request of ``len`` bytes has
        ``ceil(len/64)`` beats, ``dma_wr_data_last`` on the final one. Data of
        a request is accepted only after its request.
-   * - ``dma_wr_done_valid``, ``dma_wr_done``
+   * - ``dma_wr_done_valid``, ``dma_wr_done`` (``hnt_dma_wr_done_t``)
      - out
      - One per request, in request order: ``id`` and ``aborted``. There is
        no ready.
@@ -351,6 +399,7 @@ DMA read
      - Dir
      - Description
    * - ``dma_rd_req_valid``, ``dma_rd_req_ready``, ``dma_rd_req``
+       (``dma_rd_req_t``)
      - in, out, in
      - Read request: ``addr``, ``len`` (1 to 65,536), ``stream`` (0 to 3),
        ``id``, ``ro``, ``ns``.
@@ -383,10 +432,13 @@ Messages
    * - ``msg_tx_valid``, ``msg_tx_ready``, ``msg_tx`` (``hnt_msg_t``)
      - in, out, in
      - Message to send: ``code``, ``routing``, ``hdr_dw23`` (header bytes 8 to
-       15), ``has_data`` and one data DW.
+       15, DW 2 in bits 31:0), ``has_data`` and one data DW in ``data``. Its
+       ``requester_id`` is ignored, and the message carries the
+       ``requester_id`` of the configuration in force.
    * - ``msg_rx_valid``, ``msg_rx_ready``, ``msg_rx`` (``hnt_msg_t``)
      - out, in, out
-     - Received message with its requester ID.
+     - Received message, with the same fields and the sender's
+       ``requester_id``.
 
 The application must accept received messages without waiting on DMA read
 data or transmit progress, as for posted target requests.
@@ -541,7 +593,41 @@ Errors
 
 The block reports each error as a pulse on ``err_event`` and, for
 uncorrectable errors, logs the header of the first one and sends an error
-message. The table gives each receive-side outcome. "Credits" tells whether
+message. The bits of ``err_event``, ``err_advisory``, ``err_mask`` and
+``err_fatal``, and the values of ``hdr_log_type``, follow ``err_e``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - ``err_e``
+     - Error
+   * - 0
+     - ``ErrMalformed``
+     - Malformed TLP
+   * - 1
+     - ``ErrUnsupReq``
+     - Unsupported Request
+   * - 2
+     - ``ErrPoisoned``
+     - Poisoned TLP Received
+   * - 3
+     - ``ErrUnexpCpl``
+     - Unexpected Completion
+   * - 4
+     - ``ErrCplTimeout``
+     - Completion Timeout
+   * - 5
+     - ``ErrCplAbort``
+     - Completer Abort
+   * - 6
+     - ``ErrRxOverflow``
+     - Receiver Overflow
+   * - 7
+     - ``ErrFcProtocol``
+     - Flow Control Protocol Error
+
+The next table gives each receive-side outcome. "Credits" tells whether
 the TLP's credits are returned. Every TLP delivered by the DLL and not
 nullified returns its credits, except on Receiver Overflow. A received
 request's credits return when it leaves the receive buffer for its target port,
@@ -562,7 +648,7 @@ which can be before the target takes it.
        memory request crossing 4 KB, byte enables illegal, reserved Fmt/Type,
        completion or request over MPS
      - dropped
-     - Malformed (fatal by default)
+     - Malformed TLP
      - yes
    * - Posted or non-posted request with no credit left
      - dropped
