@@ -6,7 +6,8 @@ function on VC0. It sits between the logical sub-block of the physical layer
 (the PHY) and a transaction layer (the TL). Its TL ports are the DLL ports of
 Huntite-TL with the directions reversed and the same names, so the two tops
 connect port to port. Every port is synchronous to ``clk``, the core clock
-(425 MHz), and every type named here is defined in ``hnt_dll_pkg``.
+(425 MHz), and every type named here other than the type parameter ``cfg_t``
+is defined in ``hnt_dll_pkg``.
 
 This note states what is seen at the ports, fully enough to verify the block
 from. Data link layer rules follow the PCI Express Base Specification,
@@ -126,8 +127,8 @@ Credit path
      - DL_Up. Low while the link is down and during ``rst_n``.
    * - ``fc_limit`` (``hnt_dll_fc_cnt_t``)
      - out
-     - Credit limits for the TL per type: header 8 bits, data 12 bits,
-       modulo counters in the TL's units. Zero in a field means infinite.
+     - Credit limits for the TL per type, modulo counters in the TL's units.
+       Zero in a field means infinite.
    * - ``fc_limit_valid``
      - out
      - One-cycle strobe: ``fc_limit`` holds new values.
@@ -141,6 +142,11 @@ Credit path
    * - ``fc_update_ack``
      - out
      - One-cycle pulse. The block has taken ``fc_alloc`` in this cycle.
+
+``hnt_dll_fc_cnt_t`` holds ``ph``, ``pd``, ``nph``, ``npd``, ``cplh`` and
+``cpld`` in this order from the most significant end, 8 bits for each header
+field and 12 bits for each data field (60 bits in all). This is the layout of
+Huntite-TL's ``hnt_fc_cnt_t``.
 
 PHY transmit
 ~~~~~~~~~~~~
@@ -259,7 +265,7 @@ Configuration and status
      - in
      - A new configuration is requested. Held high with ``cfg`` unchanged
        until ``cfg_ack``.
-   * - ``cfg`` (``hnt_dll_cfg_t``)
+   * - ``cfg`` (``cfg_t``)
      - in
      - The complete configuration.
    * - ``cfg_ack``
@@ -275,7 +281,12 @@ Configuration and status
      - Link state, Scaled Flow Control in use, and the partner's Data Link
        Feature bits with their valid flag.
 
-Fields of ``hnt_dll_cfg_t``:
+The type of ``cfg`` is ``cfg_t``, the one parameter of ``hnt_dll_top``, by
+default ``hnt_dll_cfg_t``. Inside, the port is assigned to an
+``hnt_dll_cfg_t`` by bit position, so a replacement must be a packed type of
+69 bits with the fields below in the same order and widths.
+
+Fields of ``hnt_dll_cfg_t``, from the most significant end:
 
 .. list-table::
    :header-rows: 1
@@ -289,28 +300,48 @@ Fields of ``hnt_dll_cfg_t``:
    * - ``scaled_fc_en``
      - Advertise Scaled Flow Control (Local Feature Supported bit 0).
      - When the link next leaves DL_Inactive
-   * - ``mps``
+   * - ``mps[2:0]``
      - Max_Payload_Size of the function (Device Control encoding, 128 to
-       4,096 bytes). It sizes the room at which ``tx_wait`` holds the TL
-       between TLPs, and the required UpdateFC rule. It does not limit the
-       length of a TL TLP.
+       4,096 bytes, with 6 and 7 acting as 4,096). It sizes the room at which
+       ``tx_wait`` holds the TL between TLPs, and the required UpdateFC rule.
+       It does not limit the length of a TL TLP.
      - At ``cfg_ack``
-   * - ``acknak_limit``
+   * - ``acknak_limit[15:0]``
      - AckNak latency timer limit, in cycles, 0 or more.
      - At ``cfg_ack``
-   * - ``replay_limit``
+   * - ``replay_limit[15:0]``
      - REPLAY_TIMER limit, in cycles, at least 64.
      - At ``cfg_ack``
-   * - ``fc_update_limit``
+   * - ``fc_update_limit[15:0]``
      - UpdateFC timer limit per type, in cycles, at least 64.
      - At ``cfg_ack``
-   * - ``initfc_limit``
+   * - ``initfc_limit[15:0]``
      - Repetition interval of the InitFC1, InitFC2 and Data Link Feature
        DLLPs, in cycles, at least 16.
      - At ``cfg_ack``
 
 A limit that a timer has already passed when a smaller one is taken into use
 expires the timer in the next cycle.
+
+Fields of ``hnt_dll_status_t``, from the most significant end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``state[2:0]``
+     - Link state (``hnt_dll_state_e``): 0 DL_Inactive, 1 DL_Feature, 2
+       DL_Init in FC_INIT1, 3 DL_Init in FC_INIT2, 4 DL_Active.
+   * - ``scaled_fc``
+     - Scaled Flow Control is active on this link. It is decided when the
+       link leaves DL_Feature for FC_INIT1, and cleared in DL_Inactive.
+   * - ``remote_feature_valid``
+     - A Data Link Feature DLLP has been received in DL_Feature on this link.
+       Cleared in DL_Inactive.
+   * - ``remote_features[22:0]``
+     - The partner's Feature Support bits from the last Feature DLLP received
+       in DL_Feature, zero while ``remote_feature_valid`` is low.
 
 Packets on the PHY ports
 ------------------------
@@ -468,8 +499,10 @@ taken twice. A TLP taken in DL_Up is sent whole, unless the link goes down.
 
 The replay buffer holds 512 lanes of 8 DWs. Each TLP takes
 ``ceil(L / 8)`` lanes, with ``L`` its length with the LCRC, so the buffer
-holds about 14 KB of 4 KB-write TLPs at MPS 256 (9 lanes each, 56 TLPs) and
-256 16-byte writes (9 DWs, 2 lanes each).
+holds about 14 KB of 4 KB-write TLPs at MPS 256 (9 lanes each, 56 TLPs). A
+16-byte write below 4 GB takes one lane when it starts on a DW boundary (8 DWs
+with its 3-DW header and LCRC) and two lanes otherwise (9 DWs), so at most 512
+or 256 of them fit.
 
 Ack and Nak
 ~~~~~~~~~~~
@@ -770,7 +803,9 @@ Measured figures
 ----------------
 
 The testbench counts the block's figures as follows, each with
-``phy_tx_ready`` high.
+``phy_tx_ready`` high. Every figure is measured by ``make test``, in the test
+named in the last column, and the values are those of the CI run at
+``b61ce9a``.
 
 .. list-table::
    :header-rows: 1
@@ -778,36 +813,52 @@ The testbench counts the block's figures as follows, each with
    * - Figure
      - Counted
      - Limit
+     - Measured
+     - Test
    * - Transmit rate
      - Payload bytes of first transmissions on the PHY transmit port, divided
        by the cycles from the transfer of the run's first start beat to that
        of its last end beat, with the TL presenting 4 KB writes at MPS 256
-       back to back, two from each start byte 0 to 63 in turn, and Acks
-       returned 300 cycles after each TLP. The figure is taken over the whole
-       run, as Huntite-TL's transmit figure is. The lowest rate over the two
-       writes of one start byte is printed beside it.
+       back to back, two from each start byte 0 to 63 in turn, the partner's
+       posted credits infinite, ``replay_limit`` 4,000, and Acks returned 300
+       cycles after each TLP. The figure is taken over the whole run. The
+       lowest rate over the two writes of one start byte is printed beside it.
      - at least 40 bytes a cycle
+     - 44.33 bytes a cycle (lowest 37.07, at start byte 1)
+     - ``dll_fig_tx_4k``
    * - Receive rate
      - Payload bytes of completions delivered to the TL, divided by the cycles
        from the first to the last TL beat, with 64-byte completions arriving
        back to back at two starts per beat.
      - at least 40 bytes a cycle
+     - 42.67 bytes a cycle
+     - ``dll_fig_rx_64b``
    * - Replay start
      - Cycles from the Nak on the DLLP port to the first replayed lane on the
        PHY transmit port, less the cycles spent finishing a TLP in progress.
      - at most 16
+     - 9
+     - ``dll_fig_replay_start``
    * - Receive latency
      - Cycles from the PHY beat holding a TLP's LCRC to the TL beat holding its
        end.
      - at most 8
+     - 6
+     - ``dll_fig_rx_latency``
    * - Nak latency
      - Cycles from the PHY beat holding a bad TLP's LCRC to its Nak on the PHY
        transmit port, less the cycles spent finishing a transmit TLP in
        progress.
      - at most 16
+     - 8
+     - ``dll_fig_nak_latency``
 
-A TLP that starts on the PHY transmit port up to 8 cycles after the Nak, or
-after the bad TLP's LCRC beat, counts as in progress.
+For the two limits that discount a TLP in progress, a TLP that starts on the
+PHY transmit port up to 8 cycles after the Nak, or after the bad TLP's LCRC
+beat, counts as in progress. The tests discount only a TLP already open on
+the PHY transmit port in the cycle of the Nak or of the LCRC beat, which is
+stricter, so their values can only be higher than the figures under the
+rule.
 
 Departures
 ----------
