@@ -29,8 +29,9 @@ Conventions inside the block
 * Every unit takes ``clk`` and the synchronized ``rst_n`` from ``hnt_top``.
 * ``fn_reset_i`` is high while the function is in reset (FLR or link down).
   ``link_reset_i`` is high while the link is down or has not come up since
-  ``rst_n``. Each unit raises ``fn_idle_o`` once the function state it holds
-  is cleared and it will start no new work for the function.
+  ``rst_n``. Every unit that holds function state raises ``fn_idle_o`` once
+  that state is cleared and it will start no new work for the function. The
+  parser holds none, and its flag is tied high in ``hnt_top``.
 * Configuration reaches the units as ``cfg_next_i`` with ``cfg_pend_i``. A
   unit keeps its own copy of the fields it uses and raises ``cfg_adopted_o``
   when that copy equals ``cfg_next_i``, which it loads at its own safe point.
@@ -97,21 +98,23 @@ Receive buffers
 and the non-posted header FIFO (16 entries, one inline DW). The data ring has
 64 lines (4 KB), since a 64-deep macro costs the same as the 33 lines that the
 128 credits and one line of slack need. Headers are stored in flops, because
-two TLPs can commit in one beat. Posted entries are memory writes and supported messages. Non-posted
-entries are memory reads, configuration requests and requests to be answered
-with UR (kind ``ReqUr``). Data of an entry leaves through ``p_data_*`` packed
-from DW 0 of its payload, ``ceil(len_dw/16)`` beats per entry with payload, in
-entry order.
+two TLPs can commit in one beat. Posted entries are memory writes and
+supported messages. Non-posted entries are memory reads, configuration
+requests and requests to be answered with UR (kind ``ReqUr``). Data of an
+entry leaves through ``p_data_*`` packed from DW 0 of its payload,
+``ceil(len_dw/16)`` beats per entry with payload, in entry order.
 
 Credits are counted per TLP from the header's Length field. Header credits
-return when the completer pops the header, data credits as payload beats leave
-the ring (the reader holds up to six beats ahead of the completer). A dropped
-TLP returns all its credits at its end. A non-posted UR whose payload is not
+return when the completer pops the header, and data credits as payload beats
+are read from the ring. The reader holds at most four beats ahead of the
+completer, counting its two read stages and its output FIFO. A dropped TLP
+returns all its credits at its end. A non-posted UR whose payload is not
 stored returns its data credits at its end and its header credit at the pop,
 because returning the header credit earlier would let the 16-entry queue
 overflow. The parser must set ``store`` on every posted TLP with data and give
-``data_credits`` as ceil(Length/4), which assertions check. A TLP arriving when its
-credits are not free is a Receiver Overflow and is dropped.
+``data_credits`` as ceil(Length/4). Assertions check the credits in both
+segments, but ``store`` only for a TLP that starts in segment 0. A TLP
+arriving when its credits are not free is a Receiver Overflow and is dropped.
 
 A TLP starting in lane 1 may use the credits of a lane-0 TLP dropped in the
 same beat. The counters get those back one cycle later, so a free count can be
@@ -261,12 +264,13 @@ ends in lane 0 is followed in lane 1 of the same beat by the next grant. The
 NP, Cpl and Msg queues keep their beat RAM twice, so two beats of one class
 can be read per cycle, and each queue shows its next two beats from two hold
 registers. The count of beats shown has a register of its own, so the take
-path of the output stage starts from flops. The RAMs are read in every cycle, and the stream takes the data
-only in the cycle after it counted a read, because the take of the output
-stage comes too late for a read enable. The P queue reads one beat per cycle. Every read that starts is
-reported on ``rd_sent_*`` when its beat transfers, two per beat with slot 0
-the older. ``drain_mark_i`` marks the TLPs queued so far, and ``drain_done_o``
-rises when all of them have transferred. A link reset ends a drain at once.
+path of the output stage starts from flops. The RAMs are read in every
+cycle, and the stream takes the data only in the cycle after it counted a
+read, because the take of the output stage comes too late for a read enable.
+The P queue reads one beat per cycle. Every read that starts is reported on
+``rd_sent_*`` when its beat transfers, two per beat with slot 0 the older.
+``drain_mark_i`` marks the TLPs queued so far, and ``drain_done_o`` rises
+when all of them have transferred. A link reset ends a drain at once.
 
 On ``fn_reset_i`` the P, NP and Msg queues drop every TLP not yet chosen,
 while a TLP already chosen (its credits consumed) is still sent. The Cpl queue
@@ -432,8 +436,9 @@ Each tag keeps the Requester ID that its read TLP carries, which the read
 engine gives with the tag request (``requester_id`` of ``hnt_tag_req_t``),
 and the check compares each completion against it, so a change of the ID
 fails no outstanding read.
-``tags_pending_o`` counts live tags (the transactions-pending status), while
-``tags_busy_o`` also counts tags in quarantine and holds the receive MPS limit
+``tags_pending_o`` is high while any tag is live and not in quarantine (the
+transactions-pending status). ``tags_busy_o`` is also high while any tag is
+in quarantine or a tag is being granted, and it holds the receive MPS limit
 for completions.
 
 A line never holds data of two tags. Completions of one read split only at
@@ -457,20 +462,19 @@ bitmap is counted a cycle later, when the pick sees it). The count register
 takes the drain's takes a cycle late, so the drain choice does not reach its
 adder, and the count that the drain and the grant rule read is the register
 less the takes of the last cycle. Both therefore see every take in the cycle
-after it. A cycle after the
-drain the store works out each line's link into its tag's chain in address
-order, which it writes in the cycle after (first line per tag, next line per
-line, and the count per tag that the reader sees). A tag is not granted again
-while a line of it waits in the buffer or to be chained, so a line is never
-chained into a later read of the same tag.
+after it. A cycle after the drain the store works out each line's link into
+its tag's chain in address order, which it writes in the cycle after (first
+line per tag, next line per line, and the count per tag that the reader
+sees). A tag is not granted again while a line of it waits in the buffer or
+to be chained, so a line is never chained into a later read of the same tag.
 
 Banks are chosen by their counts, fullest first, because the grant rule
 below relies on that order. Among equal counts a bank that the reader will
 not read in the next cycle comes first, then a round robin. The drain and the
 grant rule rank banks with one function (``hnt_cpl_pkg``), the rule breaking
-ties by bank number, which leaves the three largest counts the same. Writes never
-wait for the reader. A bank that the reader needs is still
-written when it is among the fullest, and the read waits a cycle.
+ties by bank number, which leaves the three largest counts the same. Writes
+never wait for the reader. A bank that the reader needs is still written
+when it is among the fullest, and the read waits a cycle.
 
 The grant rule makes the drain keep up. Lines arrive at up to four a cycle
 (two completions a beat, each across a line boundary) and the receive side
@@ -506,11 +510,11 @@ it becomes final, or behind at most the other lines that became final with
 it, the largest count is a 512-byte completion of nine lines ending in lane 0
 together with a two-line completion in lane 1, so 11 of the 16 entries. The
 longest completion brings one line a beat before it ends, during which
-earlier final lines drain at four a cycle. The unit tests saw at most nine. An assertion checks that the drain
-takes every ready line up to four each cycle, another that the buffer never
-passes its depth, and a third that every grant fits a reference bound worked
-out by stepping k. The Murphi model of the banks (``make model``) checks the
-rule, the fullest-first choice and the pipeline at three banks.
+earlier final lines drain at four a cycle. An assertion checks that the
+drain takes every ready line up to four each cycle, another that the buffer
+never passes its depth, and a third that every grant fits a reference bound
+worked out by stepping k. The Murphi model of the banks (``make model``)
+checks the rule, the fullest-first choice and the pipeline at three banks.
 
 The reader starts a tag only when all its lines are chained, or when it has
 failed, and then follows the chain, one line per beat, so beat k of a read is
@@ -519,9 +523,10 @@ cycle in a command stage before it issues, so the banks that the issue stage
 may read in the next cycle (those of the command stage and of the issue
 stage) are known from registers, and the drain puts them last among banks
 with equal counts. When the output queue may be full they are not marked,
-and a read that meets a write waits a cycle. A line is freed to its bank when its read is issued, because the beat then lives in the
-output queue, and reaches its bitmap a cycle later. A failed tag delivers
-error beats, reading and freeing the lines it has. Its first beat reads the
+and a read that meets a write waits a cycle. A line is freed to its bank
+when its read is issued, because the beat then lives in the output queue,
+and reaches its bitmap a cycle later. A failed tag delivers error beats,
+reading and freeing the lines it has. Its first beat reads the
 tag's line count at least three cycles after the failure shows, and a line
 drained just before the failure is counted two cycles after its drain, so
 the count the reader sees is final. A read that fails by a
@@ -546,13 +551,13 @@ Configuration control
 ``cfg_pend_o``, waits for every unit's ``cfg_adopted``, pulses
 ``drain_mark_o``, waits for ``drain_done_i`` and acknowledges. A struct with
 ``flr`` set raises ``fn_reset_o``, waits for every ``fn_idle`` and
-acknowledges; ``fn_reset_o`` stays high until a struct with ``flr`` low is
-acknowledged. ``link_reset_o`` follows link down one cycle later (it is
+acknowledges. ``fn_reset_o`` then stays high until a struct with ``flr`` low
+is acknowledged. ``link_reset_o`` follows link down one cycle later (it is
 registered). It is also high from ``rst_n`` until the first cycle after
 ``fc_link_up`` is seen high, since a reset comes only with the link down.
-``hnt_cfg_ctl``
-trusts ``cfg_adopted``, ``fn_idle`` and ``drain_done`` only from the second
-cycle after the change they answer, and ``drain_done`` must be a level.
+``hnt_cfg_ctl`` trusts ``cfg_adopted``, ``fn_idle`` and ``drain_done`` only
+from the second cycle after the change they answer, and ``drain_done`` must
+be a level.
 
 ``hnt_top`` registers the link partner's credit input before the arbiter, so
 an InitFC strobe in the first cycle of link up reaches the arbiter once
