@@ -31,8 +31,12 @@ Conventions inside the block
 ----------------------------
 
 * Every unit takes ``clk`` and the synchronized ``rst_n`` from
-  ``hnt_dll_top``, and ``link_reset_i``, which is high while the link state is
-  DL_Inactive and clears every piece of link state.
+  ``hnt_dll_top``. The control unit drives ``link_reset``, which is high
+  while the link state is DL_Inactive. The framer, the replay unit, the
+  mux, the receive check and the flow control unit take it as
+  ``link_reset_i`` and clear their link state with it, and the transmit
+  LCRC instance takes it as ``clear_i``. The receive DLLP unit has no such
+  input, and the receive LCRC instance has its ``clear_i`` tied low.
 * Transmit lanes travel as ``hnt_dll_lane_t`` in logical slots, slot 0 first.
   Each TLP starts at a lane of its own, and its end lane's ``eop_dw`` points at
   the LCRC DW. Receive lanes travel as ``hnt_dll_rx_lane_t`` in their beat
@@ -126,8 +130,8 @@ A lane leaves in a cycle where ``lane_stop_i`` is low. A start lane also needs
 replay ring for all of its lanes, and a second start in the same cycle needs
 room for two in the window and in the ring. Lanes inside a TLP whose start has
 left need nothing else, so a TLP that has begun on the lanes is never held by a
-pending replay, by ring room or by the window. This is the fix for DL-1 on our
-side.
+pending replay, by ring room or by the window. This is the fix for finding
+DL-1 of the Design review (section Huntite-DLL).
 
 While the TL keeps supplying beats, a started TLP leaves at two lanes a cycle.
 The FIFO never runs dry inside a TLP because ``tx_wait`` is raised only when the
@@ -170,10 +174,11 @@ tx_wait
 ``tx_wait`` comes from a register computed from the state after the cycle's
 transfer and the current inputs:
 
-* outside DL_Up and during link reset it is low, and every beat taken is dropped;
-* while a TLP is open at the TL it is high only when the FIFO is short of room
-  (more than ``8 - 4`` lanes after the cycle);
-* between TLPs it is also high without ``start_ok_i`` (a replay pending or
+* Outside DL_Up and during link reset it is low, and every beat taken is
+  dropped.
+* While a TLP is open at the TL it is high only when the FIFO is short of
+  room (more than ``8 - 4`` lanes after the cycle).
+* Between TLPs it is also high without ``start_ok_i`` (a replay pending or
   running), without DL_Active, when the window is full, while a start is
   held inside, and while the ring is short of room (below). A start counts
   as held once it has had a cycle at the output and is still in the FIFO
@@ -240,15 +245,14 @@ one 13-bit compare of the head's length to the start rule. The room less
 ``recent_q`` is formed from registers beside the read mux, and ``recent_q`` is
 loaded from the start decision through a 3-bit sum.
 
-We synthesized the unit alone at the slow corner with the block's SDC, inside
-a scratch shell that registers every input as the block does. The worst path
-runs from ``rd_q`` through the read mux, the room compare and the start
-decision to ``next_seq_q`` with 340 ps to spare, where the unit without the
-ring room, in the same shell, left 738 ps. The layout estimate met 2,353 ps
-with under 1 ps to spare (3 ps without the ring room), and the unit has
-13,700 cells. The lengths of a beat waiting at the port are registered from
-the same sum that fills the FIFO, and the compare for it runs from those
-registers, so the port paths gain no logic.
+In ``make synth`` at b178fe8, which times the whole block, the worst path
+from a register of the unit runs from ``rd_q`` to ``tx_wait_q`` with
+953.7 ps to spare, and the worst path ending in the unit runs from
+``tx_data`` into a FIFO entry with 887.6 ps. Laid out alone by ``make pnr``
+at 2c0372b, the unit has 13,676 cells and meets the clock after routing with
+503.0 ps to spare at the slow corner. The lengths of a beat waiting at the
+port are registered from the same sum that fills the FIFO, and the compare
+for it runs from those registers, so the port paths gain no logic.
 
 Assertions
 ~~~~~~~~~~
@@ -364,20 +368,15 @@ contributions and the 32-bit compare into ``crc_ok``. The tail move takes the
 covered count through the shift, whose select drives every data bit of the
 lane, and then through the lane matrix.
 
-We keep the tail move behind the input register. With the move in stage 1, the
-receive instance's path from ``phy_rx_eop_dw`` to the moved data failed by
-35.4 ps in the synthesis of the whole block at 425 MHz (8 levels, a select net
-of 215 loads), because the constraints take 30% of the period at the port.
-With the move in stage 2 the same synthesis shows no failing endpoint. The worst
-path of each instance then ends at the stage 2 contribution register, with
-218 ps to spare on receive and 210 ps on transmit, and the fold and the port
-paths have more. The change also removed the 512 flops per instance that held
-the moved data and left the latency as it was.
-
-An earlier synthesis of both instances alone, with the move still in stage 1,
-met 2,353 ps by its layout estimate with 12 ps to spare after area recovery
-(some 1,300 ps spare for a build aimed at speed), with 34,900 cells, 4,900 of
-them flops.
+We keep the tail move behind the input register, in stage 2. Its select
+drives every data bit of the lane, and in stage 1 it would not fit behind the
+30% of the period that the constraints take at the port. In ``make synth`` at
+b178fe8 the worst path of each instance runs from the stage 1 covered count
+to the stage 2 contribution register, with 1,291.5 ps to spare on transmit
+and 1,248.1 ps on receive, and the fold and the port paths have more. Laid
+out alone by ``make pnr`` at 2c0372b, the transmit instance has 16,405 cells
+and the receive instance 16,730, and they meet the clock after routing with
+1,072.0 ps and 893.5 ps to spare at the slow corner.
 
 Assertions
 ~~~~~~~~~~
@@ -385,8 +384,9 @@ Assertions
 * An output lane was a valid input lane three cycles before, and the receive
   instance passes every lane unchanged.
 * ``out_crc_ok_o`` only at a valid end lane, and never on transmit.
-* On transmit, slot 1 only with slot 0, no idle lane, and the LCRC slot arrives
-  zero.
+* On transmit, slot 1 only with slot 0 and no idle lane. The LCRC slot is
+  overwritten whatever it holds, and the framer asserts that it leaves the
+  slot zero.
 
 Unit test
 ~~~~~~~~~
@@ -556,12 +556,13 @@ the ring write pointer, the sequence counter to the number after the tail's
 record, and the replay queue is cleared. The tail may lag ACKD_SEQ by the
 record read of a recent Ack. The replay then begins at TLPs already
 acknowledged, which are dropped as they return (see below), and their lanes
-are intact because new lanes only get room behind ``tail_q``. Reads are issued two lanes a cycle (pointer and pointer + 1,
-one per bank) while the queue, with the read in flight, keeps room for two
-lanes. The RAM output enters the queue in the next cycle, tagged with
-sequence numbers. With ready high, the queue settles at four lanes and the
-port receives two replayed lanes every cycle. A replay start lane is offered
-under the same four-lane rule as new lanes.
+are intact because new lanes only get room behind ``tail_q``. Reads are
+issued two lanes a cycle (pointer and pointer + 1, one per bank) while the
+queue, with the read in flight, keeps room for two lanes. The RAM output
+enters the queue in the next cycle, tagged with sequence numbers. With ready
+high, the queue settles at four lanes and the port receives two replayed
+lanes every cycle. A replay start lane is offered under the same four-lane
+rule as new lanes.
 
 A trigger in Run moves the unit to Wait with the replay queue still the
 source. The queue then offers only the rest of the TLP open at the mux, and
@@ -641,16 +642,21 @@ exactly ``floor(512 / lanes)`` TLPs of one size, whatever ``mps`` is.
 
 The framer holds the TL by ``mps`` a little ahead of this room (see its
 section), so with Acks held back the block stalls with the ring close to
-full: 56 TLPs (504 lanes) of 9 lanes at MPS 256 and 30 TLPs (510 lanes) of
-17 lanes at MPS 512 in the block tests.
+full. In ``make test`` at b61ce9a it stalled at 56 TLPs (504 lanes) of 9
+lanes at MPS 256 in ``dll_replay_full`` and at 30 TLPs (510 lanes) of 17
+lanes at MPS 512 in ``dll_c12_c13_ring_full``.
 
 Timing
 ~~~~~~
 
-Every output to the mux comes from registers: the FIFO heads, their counts
-and the state. The ring's RAM pins see only registers too: the write stage
-holds the taken lanes, and read enables come from the registered queue count
-and read pointer. The paths that limit the clock are these:
+The lanes to the mux are the FIFO heads, and the offer is formed from their
+counts and the state, all registers. A start lane is also held back by
+``hold_starts``, which is formed from the REPLAY_TIMER compare, the Nak
+decode of all eight slots of ``dllp_i`` and the block input
+``phy_recovery``, so these reach the offer, and through the mux the beat
+register, through a few gates. The ring's RAM pins see only registers. The
+write stage holds the taken lanes, and read enables come from the registered
+queue count and read pointer. The paths that limit the clock are these:
 
 .. list-table::
    :header-rows: 1
@@ -665,30 +671,17 @@ and read pointer. The paths that limit the clock are these:
    * - Replay read
      - RAM output, skip check and sequence tag, replay queue write
 
-The block's last synthesis run (``make synth-dll``, whole ``hnt_dll_top``,
-slow corner), made before the room count moved to the framer's output, met
-2,353 ps with no failing endpoint. The replay unit's worst
-path, the take loop from a new-lane FIFO read pointer through the mux to the
-ring write pointer, has 226 ps of slack, and the Ack/Nak loop is not far
-behind. The synthesis tool spends spare time on area, so slacks stay small
-and move by some 100 ps from run to run of the same RTL; by its own estimate
-a build for speed would leave about 950 ps on the block. Two fixes came
-from those runs: the takes are registered before NEWEST, the started count
-and the records move, and the write stage loads every cycle so that the
-take drives only valid bits. Before that we synthesized the unit alone, and the unit with
-the mux in a scratch wrapper, at the ASAP7 slow corner with the block's SDC (30% of the period
-for port delays) and the synthesis tool's layout estimate. Both met
-2,353 ps. In the pair the longest internal path, from a new-lane FIFO read
-pointer through the offer and the mux's choice to the beat register, arrives
-at 2,211 ps of 2,326 ps. The ring banks map to two ``fakeram7_256x256``
-macros, and the unit is about 100,000 cells, 25,600 of them registers (the
-new-lane FIFO, the lane fields and the records are flops). Synthesized alone
-with the room count, the unit met 2,353 ps. Its worst path runs from
-``frame_valid_i``, which takes 30% of the period there but leaves a framer
-register in the block, through the owed count and the claim sum into
-``room_q``, with 110 ps to spare, and the worst path that starts at a
-register, the Ack/Nak loop into REPLAY_NUM, has 246 ps. The layout estimate
-met 2,353 ps with 35 ps to spare.
+To keep the take loop short, the takes are registered before NEWEST, the
+started count and the records move, and the write stage loads every cycle,
+so the take drives only valid bits. In ``make synth`` at b178fe8, which
+times the whole block, the worst path from a register into the unit runs
+from the new-lane FIFO's ``rd_bank_q`` to a replay queue count with
+1,174.4 ps to spare, and the worst path ending in the unit starts at
+``phy_recovery`` and has 948.9 ps. Laid out alone by ``make pnr`` at
+2c0372b, the unit has 99,858 cells, 25,682 of them registers (the new-lane
+FIFO, the lane fields and the records are flops), and the two
+``fakeram7_256x256`` macros of the ring. It meets the clock after routing
+with 139.3 ps to spare at the slow corner.
 
 Assertions
 ~~~~~~~~~~
@@ -739,9 +732,8 @@ lowered, with few Acks and many Naks: one holds ``mps`` at 128 bytes under
 TLPs of up to 262 DWs, and one lowers ``mps`` from 512 to 128 bytes and back
 every 500 cycles under TLPs of up to 134 DWs. The unit does not read ``mps``,
 so both check that the room follows each TLP's own length. All 27 tests of
-``tests.txt`` pass. Verilator line and branch coverage, last measured over the
-23 tests that came before the room count moved to the framer's output, was 98%
-of the lines that carry points.
+``tests.txt`` pass in ``make test`` at b61ce9a. No make target measures the
+coverage of the replay unit.
 
 Relation to the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -809,14 +801,14 @@ Lane 0 is chosen first and lane 1 from what is left, by this order:
      - ``fc_valid_i`` with ``fc_urgent_i``, or an UpdateFC that has waited 32
        ready cycles or would otherwise wait behind a start that ends past its
        bound
-   * - 4
+   * - 5
      - Data Link Feature
      - ``feat_valid_i``
-   * - 5, 6
+   * - 6, 7
      - Next TLP slot
      - Offered. Replayed and new lanes never come in the same cycle, so one
        rank serves both.
-   * - 7
+   * - 8
      - UpdateFC
      - ``fc_valid_i``
 
@@ -881,13 +873,15 @@ Timing
 The unit has one register stage, the beat. The choice is a few gates over
 two lanes, and the take handshake goes back to the replay unit in the same
 cycle, so the loop from the replay unit's FIFO heads through the choice to
-its FIFO pointers is the one to watch. In the block's synthesis run
-(``make synth-dll``, slow corner) the mux's worst path, from the replay
-unit's FIFO read pointer through the choice to the beat register, has
-311 ps of slack in the last run. Synthesized alone at the ASAP7 slow corner
-with the block's SDC and the synthesis tool's layout estimate, the unit also
-met 2,353 ps, with the take handshake port to port as its worst path and
-the CRC16 trees into the beat register next.
+its FIFO pointers is the one to watch. In ``make synth`` at b178fe8, which
+times the whole block, the worst path from a register into the mux runs
+from the new-lane FIFO's ``rd_bank_q`` through the choice to the beat
+register with 1,158.9 ps to spare. The worst path ending in the mux starts at
+``phy_recovery`` and reaches the beat register through the replay unit's
+offer with 906.6 ps. Laid out alone by ``make pnr`` at 2c0372b, the unit has
+2,228 cells and meets the clock after routing with 294.3 ps to spare at the
+slow corner. The latest path of that synthesis is the take handshake port to
+port.
 
 Assertions
 ~~~~~~~~~~
@@ -934,14 +928,12 @@ and ``+min_boundary=N`` fails a test in which fewer than N beats changed.
 UpdateFCs in half of the cycles that have none, and keeps ready high in 95%
 of cycles. An UpdateFC requested during one TLP then often has a room equal
 to the next start's ``len_dw / 16``. The test needs at least one such beat,
-and its run in ``make test-dll`` had 87.
+and in ``make test`` at b61ce9a 87 of its 110 boundary starts changed the
+beat.
 
-The seven tests of ``tests.txt`` pass in ``make test-dll`` (two of them with
-TLPs up to 1,030 DWs). Verilator line coverage over them is 100% of the
-lines that carry points (121 of 121). No make target covers the DLL units,
-so the figure is the annotation summary of ``dv/coverage/run_coverage.sh``
-run on this list. The report step of that script reads Huntite-TL's RTL and
-fails on this list.
+The seven tests of ``tests.txt`` pass in ``make test`` at b61ce9a (two of
+them with TLPs up to 1,030 DWs). No make target measures the coverage of the
+DLL units.
 
 Receive check (hnt_dll_rx_check)
 --------------------------------
@@ -1063,8 +1055,9 @@ is held.
 The held beat's end therefore never waits for the PHY. From the PHY's end
 beat (the beat holding the LCRC) the TL's end beat follows by 5 cycles when
 the TLP ends in an earlier beat and by 6 cycles otherwise, against the
-limit of 8. Lanes map one to one, so the unit passes every beat without a
-stall.
+limit of 8. In ``make test`` at b61ce9a the longest was 6 cycles, both in
+``dll_fig_rx_latency`` and in the unit's own tests. Lanes map one to one, so
+the unit passes every beat without a stall.
 
 Link down
 ~~~~~~~~~
@@ -1139,7 +1132,10 @@ input (3 cycles after the PHY):
      - 2 (end in an earlier beat) or 3
 
 A Nak is thus due 5 cycles after the bad TLP's end beat at the PHY, which
-leaves the mux 11 cycles of the 16 allowed. ``rcvd_o`` fills slot 0 first.
+leaves the mux 11 cycles of the 16 allowed. In ``make test`` at b61ce9a the
+Nak left the PHY port at most 8 cycles after that end beat in
+``dll_fig_nak_latency``, which does not count the rest of a transmit TLP in
+progress. ``rcvd_o`` fills slot 0 first.
 
 Timing
 ~~~~~~
@@ -1149,12 +1145,13 @@ lanes, the selection of each lane's sequence number, eight 12-bit
 subtractions with their compares, and the keep mask of the 512-bit data. The
 decision stage runs from registers only: flag selection by ``advance_q``, the
 lane 0 outcome, the lane 1 outcome, then the register selects of
-``seq_span_q`` and the enables of the held beat and the TL register. A
-standalone synthesis at the slow corner, with 30% of the period taken as
-input delay on every port (the lanes really come from the LCRC unit's
-registers), met 2,353 ps with no failing endpoint before repair and about
-400 ps to spare by its estimate (5,900 cells, 1,760 registers). The latest
-path runs from ``link_reset_i`` through liveness to the data keep mask.
+``seq_span_q`` and the enables of the held beat and the TL register.
+``make pnr`` at 2c0372b synthesizes the unit alone, with 30% of the period
+taken as input delay on every port (the lanes really come from the LCRC
+unit's registers), and lays it out. Its synthesis has 5,921 cells, 1,759 of
+them registers, and its latest path runs from ``link_reset_i`` through
+liveness to the data keep mask. The routed unit meets the clock with
+794.0 ps to spare at the slow corner.
 
 Assertions
 ~~~~~~~~~~
@@ -1200,13 +1197,9 @@ rates, ``acknak_limit`` (0 to 200) and the sender's speed, and each fails
 unless it saw two ends in a beat, an LCRC alone in lane 0, Naks, duplicates,
 Naks replaced by Acks and closing beats. The test also runs in Verilator.
 
-Eighteen faults planted by hand in copies of the two-stage RTL (among them the
-duplicate window, the patch's discard, the timer compare, the Nak-once rule,
-the end DW, the early release of lane 0, the offset of lane 1, the advance
-selection, the span shift, credit slot order, Ack coverage, the Nak
-replacement and the closing beat) were run against two of the tests.
-Seventeen were caught. The last, a framing-stage valid kept through link
-reset, is equivalent, because every lane of that beat is already dead.
+``make mutants`` plants three faults in the unit (d16 to d18, in the accept
+mask of the beat valid, the held discard and the Bad TLP flag), and in its
+run at b61ce9a ``rx_check_random_1`` killed all three.
 
 Receive DLLPs (hnt_dll_rx_dllp)
 -------------------------------
@@ -1280,10 +1273,10 @@ is one balanced parity tree over its body bits, the received CRC bit and the
 constant. A slot's CRC is good when all sixteen parities are zero, which is
 about seven gate levels in all. The field registers load on the PHY's valid
 bit, so the CRC verdict only reaches the eight valid flops and the error
-flop. A standalone synthesis of the unit at the slow corner, with 30% of the
-period taken as input delay on the PHY ports, met 2,353 ps with no failing
-endpoint before repair and about 750 ps to spare by its estimate (2,000
-cells, 241 registers).
+flop. ``make pnr`` at 2c0372b synthesizes the unit alone, with 30% of the
+period taken as input delay on the PHY ports, and lays it out. Its synthesis
+has 2,019 cells, 241 of them registers, and the routed unit meets the clock
+with 993.9 ps to spare at the slow corner.
 
 Assertions
 ~~~~~~~~~~
@@ -1314,14 +1307,15 @@ Flow control (hnt_dll_fc)
 
 The flow control unit keeps the partner's credit limits, gives the TL limits
 that it can use with its own 8-bit and 12-bit counters, and forms the InitFC
-and UpdateFC DLLPs that advertise our own credits. It is about 6,000 cells and
-850 flops after synthesis, most of them in the first receive stage.
+and UpdateFC DLLPs that advertise our own credits. Its synthesis in
+``make pnr`` at 2c0372b has 5,855 cells, 848 of them registers.
 
 Partner limits
 ~~~~~~~~~~~~~~
 
-Received FC DLLPs pass two stages, so that the per-slot modular checks and the
-per-type choice among eight slots never share a cycle.
+Received FC DLLPs pass three registered stages. The per-slot modular checks
+and the per-type choice among eight slots never share a cycle, and the TL
+limit has a register of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1427,21 +1421,23 @@ The replacement departs from a plain hold-until-taken handshake. The mux forms
 the DLLP CRC in the cycle it takes the body, so a body that changes while
 urgent is low is safe there. In the unit testbench, whose mux takes urgent
 DLLPs within a cycle, every required update was formed within 8 cycles of the
-request, and in the cycle after it whenever the register was free or held an
-ordinary UpdateFC. A partner short of credit heard of freed credits within
-12 cycles.
+request or acknowledge that first read it as required, and in the cycle
+after it whenever the register was free or held an ordinary UpdateFC. A
+partner short of credit heard of freed credits within 12 cycles.
 
 Timing
 ~~~~~~
 
 The longest path is stage 1: a 3-to-1 scale mux, a 16-bit subtraction and a
 sign select, then the OR of eight error flags. The value path is steered by
-the DLLP kind alone, so the recorded flags of stage 2 stay off it. Synthesis
-of the unit alone at the slow corner, with 30% of the period taken at every
-input, met 2,353 ps (5 ps left after the tool traded slack for area, about
-800 ps by its speed estimate). In the block the DLLP slots come from flops of
-the receive DLLP unit. ``fc_update_req_i`` and ``fc_dllp_taken_i`` reach only
-the choice of the next DLLP and the enables of the output stage.
+the DLLP kind alone, so the recorded flags of stage 2 stay off it.
+``make pnr`` at 2c0372b synthesizes the unit alone, with 30% of the period
+taken at every input, and lays it out. The latest path of that synthesis
+runs from ``dllp_i`` to the error flop, and the routed unit meets the clock
+with 467.6 ps to spare at the slow corner. In the block the DLLP slots come
+from flops of the receive DLLP unit. ``fc_update_req_i`` and
+``fc_dllp_taken_i`` reach only the choice of the next DLLP and the enables
+of the output stage.
 
 Assertions
 ~~~~~~~~~~
@@ -1467,10 +1463,10 @@ limits by the formula of the interface specification, and the testbench
 compares ``fc_limit`` in every DL_Up cycle and ``fc_limit_valid`` against
 changes. It also checks protocol error pulses, InitFC recording and
 ``fi1_done``, InitFC contents and repetition, UpdateFC contents and urgency,
-required updates within 8 cycles of their acknowledge, a partner short of credit served within 12 cycles, the update timer
-bounds, and resets of the unit in mid-traffic with an update request in the
-first cycle after them. Runs are long enough for the consumed counts to wrap
-at 12 and 16 bits.
+the bound on required updates above, a partner short of credit served within
+12 cycles, the update timer bounds, and resets of the unit in mid-traffic
+with an update request in the first cycle after them. Runs are long enough
+for the consumed counts to wrap at 12 and 16 bits.
 
 ``dll_fc_reset_direct_1`` also resets the unit with ``link_reset_i`` low and
 the state input held in FC_INIT1, FC_INIT2 or DL_Active, which cannot happen
@@ -1487,8 +1483,9 @@ Data link control (hnt_dll_ctl)
 -------------------------------
 
 The control unit holds the link state, runs the Data Link Feature exchange and
-owns the configuration handshake. It is small (about 680 cells and 125 flops
-after synthesis) and every output to the other units leaves a flop.
+owns the configuration handshake. It is small (676 cells, 125 of them
+registers, in its synthesis in ``make pnr`` at 2c0372b), and every output to
+the other units leaves a flop.
 
 Link states
 ~~~~~~~~~~~
@@ -1561,9 +1558,10 @@ Timing
 ~~~~~~
 
 The longest path runs from the DLLP slots through the kind decode, the
-InitFC1 prefix and the next-state logic to the repetition timer. Synthesis of
-the unit alone at the slow corner, with 30% of the period taken at every
-input, met 2,353 ps with 636 ps to spare.
+InitFC1 prefix and the next-state logic to the repetition timer.
+``make pnr`` at 2c0372b synthesizes the unit alone, with 30% of the period
+taken at every input, and lays it out. The routed unit meets the clock with
+873.6 ps to spare at the slow corner.
 
 Assertions
 ~~~~~~~~~~
