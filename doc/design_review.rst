@@ -94,14 +94,19 @@ design.
        which gave 36.6 bytes per cycle for 4 KB writes at MPS 256.
      - high
      - A TLP counts as sent for ordering when it is chosen.
-     - Top test ``tx_throughput`` (51.0 bytes per cycle).
+     - Top test ``tx_throughput`` (51.0 bytes per cycle, ``make test`` at
+       b61ce9a).
    * - DR-10
      - Partial-line rewrites left the log reader at 42.7 bytes per cycle with
        no margin for random tag order.
      - medium
      - Full-line writes only, the open line read from the accumulator, and a
        reader pipelined across tag boundaries.
-     - Top test ``rx_throughput``. The random-order figure is still below 40 (known issue).
+     - Top test ``rx_throughput`` (42.7 bytes per cycle in order and 44.8 in
+       random tag order, ``make test`` at b61ce9a). The completion log alone
+       gives 40.0 for 4 KB reads in any order in the same run (unit test
+       ``tag_cpl_throughput_any_order``), with no margin to the target of
+       40, and the test failed in the coverage run (known issue).
    * - DR-11
      - An RCB change waited for the completer's next request, so its
        acknowledge could take over 512 cycles or never come.
@@ -251,10 +256,10 @@ design.
        comes right after ``rst_n``, so the block has no partner limits and
        sends nothing.
      - high
-     - The register of the credit input leaves reset with ``rst_n`` itself and
-       keeps every strobe that comes while link reset is high, the first one
-       and the newest later one. The specification gives the earliest strobe
-       after ``rst_n`` (its second sampling edge).
+     - The register of the credit input keeps every strobe that comes while
+       link reset is high, the first one and the newest later one. How it
+       leaves reset, and which strobes around the release of ``rst_n`` it
+       keeps, was changed under RW-4.
      - Top test ``nr2_initfc_first_cycle`` (link up 1 to 5 cycles after
        ``rst_n`` and after a link down).
    * - NR-3
@@ -396,9 +401,10 @@ design.
        reset and handed on when it is released. The interface specification
        makes ``rst_n`` asynchronous, with ``fc_link_up`` free to rise with its
        release.
-     - Top test ``rw4_rst_race_initfc`` (release 1 ps before and after the
-       edge). Assertions ``fc_early_handed_on``, ``fc_early_late_handed_on``,
-       ``fc_early_none`` and ``fc_early_cleared`` in ``hnt_top``.
+     - Top test ``rw4_rst_race_initfc`` (release one time unit, a tenth of
+       the clock period, before and after the edge). Assertions
+       ``fc_early_handed_on``, ``fc_early_late_handed_on``, ``fc_early_none``
+       and ``fc_early_cleared`` in ``hnt_top``.
    * - RW-5
      - The flops of ``hnt_top`` outside the units were not in any layout, and
        ``make synth`` kept the false path from ``rst_n``, so their recovery
@@ -408,7 +414,7 @@ design.
        synchronizer. ``make synth`` checks that ``rst_n`` reaches no other
        flop and times recovery and removal at the top's own flops on the
        buffered netlist.
-     - ``make synth`` (reset checks, in the implementation notes).
+     - ``make synth`` (Implementation, Reset checks of the tops).
 
 Huntite-DLL
 -----------
@@ -417,9 +423,11 @@ The plan of Huntite-DLL was reviewed before design work by a reviewer who had
 the requirements, the plan and Huntite-TL's DLL ports, and who worked cases
 through the plan against the PCIe specification's data link layer rules. The
 plan was fixed as below. DL-6 to DL-8 are the lesser points of the same
-review, and DL-9 was found later in the design as built. The tests named are in ``dv/dll/tests.txt`` and
-``dv/dll/tests_extra.txt`` and run in the DLL testbench (``hnt_dll_tb``), and
-the known issues list says which of them still fail on the design.
+review, and DL-9 was found later in the design as built. The tests named are
+in ``dv/dll/tests.txt`` and ``dv/dll/tests_extra.txt`` and run in the DLL
+testbench (``hnt_dll_tb``), except the unit tests of DL-9, which run in the
+replay unit's testbench. The known issues list says which of them still fail
+on the design.
 
 .. list-table::
    :header-rows: 1
@@ -510,11 +518,13 @@ the known issues list says which of them still fail on the design.
        from the TL, never at the PHY port.
      - ``dll_lp_scaled_replay``
    * - DL-8
-     - The 16 KB replay buffer stores whole lanes, so a stream of 16-byte
-       writes covers about 275 cycles of Ack round trip, not 360.
+     - The 16 KB replay buffer stores whole lanes, so it holds only 256
+       16-byte writes (two lanes each), and a stream of them covers less Ack
+       round trip than its size suggests.
      - low
-     - None in the design. The specification states the coverage per TLP
-       size, and the figure is measured.
+     - None in the design. The specification states how many TLPs the buffer
+       holds per TLP size, and the transmit rate of 16-byte writes is
+       measured.
      - ``dll_fig_tx_16b`` (reported, no target)
    * - DL-9
      - The TL sends TLPs longer than ``mps``, as Huntite-TL does for up to 512

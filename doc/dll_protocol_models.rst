@@ -6,7 +6,7 @@ before the RTL of ``hnt_dll_replay`` and ``hnt_dll_rx_check``. One model
 covers the messages between two link ends over a lossy link, the other the
 pipeline of ``hnt_dll_replay`` cycle by cycle, where ACK purges, a NAK and a
 replay that reads the lane ring meet. Both run in ``make model`` with the
-Huntite-TL models (see the protocol models note) and use the same rules: any
+Huntite-TL models (see Protocol models) and use the same rules: any
 error, a run without a clean result or a run over five minutes fails the
 target.
 
@@ -72,31 +72,33 @@ state:
   bound is reached when a whole window was delivered with every ACK lost.
   The model does not tell the bound from one less: with the bound one short
   it still passes, because a replay resends the whole buffer and the next
-  duplicate brings the ACK. The bound needs a directed test.
+  duplicate brings the ACK. The directed test
+  ``dll_c1_dup_under_nak_scheduled`` covers the bound. It delivers 2,048
+  TLPs with every ACK lost, sends the oldest of them again and requires an
+  ACK within 40 cycles.
 * A duplicate makes an ACK due at once. A NAK that is due but not yet sent
   gives way to an ACK when the missing TLP then arrives in order.
 
 The model carries TLPs in one direction only, from end 0 to end 1. The
 reverse direction carries DLLPs, and both ends hold the full state. The two
-directions share nothing but the retrain, which acts on the link like a loss,
-and a version with TLPs both ways passed 23 million states on eight threads
-without finishing in five minutes. The model also leaves out link down and DL_Init, flow
-control, timer values, Recovery for other causes, TLP lengths and the lane
-ring (the pipeline model has those).
+directions share nothing but the retrain, which acts on the link like a loss.
+The model also leaves out link down and DL_Init, flow control, timer values,
+Recovery for other causes, TLP lengths and the lane ring (the pipeline model
+has those).
 
 Replay pipeline model
 ---------------------
 
-``model/hnt_dll_replay_pipe.m`` models ``hnt_dll_replay`` per clock at a
-small size: a ring of eight lanes in two banks (even and odd lanes), a
-record table of four TLPs indexed by sequence number modulo four, sequence
-numbers modulo 8 with four unacknowledged at most, two lanes a beat, and
-TLPs of one or six lanes. Six lanes is the shortest TLP whose start can reach
+``model/hnt_dll_replay_pipe.m`` models the planned pipeline of
+``hnt_dll_replay`` per clock at a small size: a ring of eight lanes in two
+banks (even and odd lanes), a record table of four TLPs indexed by sequence
+number modulo four, sequence numbers modulo 8 with four unacknowledged at
+most, two lanes a beat, and TLPs of one or six lanes. Six lanes is the shortest TLP whose start can reach
 the PHY port while the read pointer is still inside it, so that case is
 covered. Each cycle the model chooses PHY ready, the length of a new TLP,
 and one ACK or NAK from the partner.
 
-The pipeline is the one the RTL implements:
+The modelled pipeline is the one planned for the RTL:
 
 .. list-table::
    :header-rows: 1
@@ -141,6 +143,22 @@ The pipeline is the one the RTL implements:
        finishes it before it restarts at ACKD_SEQ + 1. Otherwise it restarts
        at once.
 
+The RTL departs from this pipeline in these points (Huntite-DLL
+architecture, Relation to the pipeline model):
+
+* The read pointer walks ring lanes and reads no records during a replay.
+* A restart takes effect when the mux has taken the last lane of the open
+  TLP, not when that lane is read.
+* A replay does not wait for the record read of the newest ACKD_SEQ. It
+  starts from the last tail looked up.
+* The ring write is one cycle after the take, and a replay starts only once
+  the write stage is empty.
+* The replay queue holds 8 lanes, and reads issue while the queue and the
+  read in flight hold at most 6.
+
+The model was not changed to match these points, so its results do not cover
+them. This is listed among the known issues.
+
 The ghost data of each lane is its sequence number and index, written with
 the lane. The model fails if a lane on the PHY port holds data of another
 TLP, if a TLP on the PHY is cut short or has a gap, if an unacknowledged TLP
@@ -153,8 +171,7 @@ starts in the lane after the last lane of the one before, so the table needs
 to store only the last lane. The clock rule is always enabled, so ``make
 model`` runs this model with stuttering deadlock detection: a state from
 which every choice of a cycle leads back to itself is a deadlock, which is
-what a hung replay looks like. A liveness property like that of the message
-model proved at about a thousand states a second and was removed.
+what a hung replay looks like. The model has no liveness property.
 
 The model leaves out DLLPs in the output beat (where the multiplexer holds
 replayed lanes back for a DLLP, that acts as PHY ready low), the replay timer (its expiry acts
@@ -162,19 +179,16 @@ as a NAK at ACKD_SEQ), REPLAY_NUM, numbers outside the valid range, the LCRC
 stage and the lane FIFO of the framer, whose lanes are always ready. It
 applies one ACK or NAK a cycle. The partner's numbers never decrease, so two
 in one cycle act on this unit as one purge to the later number, with a
-replay if either is a NAK. An earlier version with TLPs of two lanes as well
-explored 1.06 million states in 242 s on two threads without an error, and
-was stopped while its liveness check ran. Two-lane TLPs were taken out for
-time. The latency from the NAK to the first replayed lane is not checked. By
-the rules above the first replayed lane is in the output beat three cycles
+replay if either is a NAK. TLPs of other lengths were left out for run time.
+The latency from the NAK to the first replayed lane is not checked. By the
+rules of the model the first replayed lane is in the output beat three cycles
 after the cycle the NAK is applied, once any open new TLP has ended.
 
 Results
 -------
 
-Measured by ``make model`` with rumur 2025.02.02, with ``MODELS`` set to
-the two data link models and ``--threads 2`` added to the flags, on a shared
-machine.
+Measured by ``make model`` at 1f5e746, in the same run as the Huntite-TL
+models, with rumur 2025.02.02 and the flags of the target, on eight threads.
 
 .. list-table::
    :header-rows: 1
@@ -187,12 +201,12 @@ machine.
    * - ``hnt_dll_acknak``
      - 1,192,128
      - 7,052,880
-     - 54 s
+     - 16 s
      - no error, no deadlock, liveness proved
    * - ``hnt_dll_replay_pipe``
      - 118,897
      - 2,645,274
-     - 22 s
+     - 6 s
      - no error, no deadlock
 
 Counterexamples and directed tests
@@ -232,9 +246,10 @@ planted faults follow.
        one-port bank as lane 5.
      - A NAK while a new TLP ending in an odd lane is on the PHY port, with the
        oldest unacknowledged TLP starting in an even lane. Expected: the first
-       replayed lane follows the end of the open TLP, the RAM wrapper's
-       one-access assertion holds and every replayed byte matches. Seen in
-       the model: two accesses to one bank in a cycle.
+       replayed lane follows the end of the open TLP, the ring's assertion
+       ``no_read_while_writing`` in ``hnt_dll_replay_ring`` holds and every
+       replayed byte matches. Seen in the model: two accesses to one bank in a
+       cycle.
    * - The replay ends when the read pointer has read its last lane
        (``hnt_dll_replay_pipe``)
      - TLPs 0 and 1 are replayed with PHY ready low, so their lanes wait in
@@ -263,8 +278,8 @@ planted faults follow.
      - Replay of one TLP with nothing else outstanding. Expected: one copy of
        the TLP and then new TLPs. Seen in the model: the TLP twice.
 
-Planted faults (``make model-variants``), each with the check that reports
-it:
+Planted faults (``make model-variants``), each with the check that its patch
+names. No run of ``make model-variants`` on the present models is kept.
 
 .. list-table::
    :header-rows: 1
@@ -306,9 +321,3 @@ it:
      - the record table holds every unacknowledged TLP
    * - Replay waits for ring room
      - deadlock
-
-A window of five out of eight was also tried and ran for about two minutes
-and 2.5 million states without an error before it was stopped. At this size
-a number misread by the receive side only turns a duplicate into a NAK, and
-a NAK acknowledges what was delivered. The window of half the space is kept
-because the duplicate test of the receive side depends on it.

@@ -104,11 +104,8 @@ The model leaves out completions longer than one lane (payload length is a
 header value), so the window between the check of a long completion and its
 commit is not covered, although a retire between lookup and commit is. It
 also leaves out requester ID, TC and attribute checks, the append writer and
-the reader. An earlier version with completions over two lanes and a
-registered input stage passed 2.4 million states and was stopped after eleven
-minutes, and three tags at a read of three units took over three minutes on
-eight threads. Both were cut down to the present sizes for the five-minute limit on
-a two-core machine.
+the reader. The sizes and the one-lane completions were chosen for the
+five-minute limit of the target.
 
 Log line model
 --------------
@@ -133,10 +130,11 @@ line per completion. The steps are:
 
 Each line carries a ghost copy of the read use and chunk it holds. The model
 fails if a beat reads a line of another read or chunk, a line is chained out
-of address order or into a later read of the same tag, or a line that must be
-written finds no free line. The invariants check that every busy line belongs
-to a read in use, that a live read holds exactly its chained lines, that a
-free tag holds none, and that reservations cover the written lines. Deadlock
+of address order, into a later read of the same tag or into a read that is no
+longer live, or a line that must be written finds no free line. The invariants
+check that every busy line belongs to a read in use, that a live read holds
+exactly its chained lines, that a free tag holds none, that the lines still to
+be written have room and that reservations cover the written lines. Deadlock
 detection covers progress.
 
 Writing the model forced these decisions:
@@ -149,7 +147,8 @@ Writing the model forced these decisions:
   get the line. The reader must not start a failed read while a line of it
   waits to be chained. The RTL meets this by timing, since the reader counts
   a failed read's lines at least three cycles after its failure shows and a
-  line is counted two cycles after its drain. The model chains a line in one
+  line is counted (``linked_o`` of ``hnt_cpl_store``) two cycles after its
+  drain. No assertion checks this order. The model chains a line in one
   step, where the RTL works the link out in one cycle and writes it in the
   next.
 * A line of a read that has failed or ended takes no line. Every line that
@@ -188,8 +187,8 @@ Lines arriving into a full buffer of two (the arrival rate, so the drain
 must keep up every cycle) are an error, and so is a ready line of a live
 read that finds no bank. Each cycle the model also checks the closed form of
 the bound against its definition (the least g(k) below 2k), and invariants
-check that the estimate of lines outstanding covers the lines still to be
-placed.
+check that the free lines never exceed the log and that the estimate of lines
+outstanding covers the lines still to be placed.
 
 Writing the model forced these decisions:
 
@@ -208,8 +207,7 @@ Writing the model forced these decisions:
 The model leaves out completions that arrive after their read was released
 (in the design they take no bank and only a drain slot), the lines of a
 completion still open, nullified completions, the order of streams, data
-values and FLR. With those completions in, the model took 8.3 million
-states and about four minutes, over the limit of the target.
+values and FLR.
 
 The design's count register per bank takes the drain's takes a cycle late,
 but the drain and the rule read that register less the last cycle's takes,
@@ -221,10 +219,8 @@ bank's bitmap in every cycle.
 Results
 -------
 
-Measured with rumur 2025.02.02 on eight threads. The rows of the line and
-bank models were measured by ``make model`` with ``--threads 4`` added to
-the flags, on a shared machine under load. The bank model alone took 116 s
-on a quieter machine, so it stays within the limit with some margin.
+Measured by ``make model`` at 1f5e746 with rumur 2025.02.02 and the flags of
+the target, on eight threads.
 
 .. list-table::
    :header-rows: 1
@@ -237,76 +233,81 @@ on a quieter machine, so it stays within the limit with some margin.
    * - ``hnt_tag_msgs``
      - 290,048
      - 1,589,504
-     - 13 s
+     - 5 s
      - no error, liveness proved
    * - ``hnt_tag_pipe``
      - 23,122
      - 2,357,600
-     - 12 s
+     - 2 s
      - no error
    * - ``hnt_cpl_lines``
      - 286,528
      - 1,117,070
-     - 28 s
+     - 3 s
      - no error, no deadlock
    * - ``hnt_cpl_banks``
      - 5,699,920
      - 9,032,610
-     - 222 s
+     - 13 s
      - no error, no deadlock
 
 Counterexamples and directed tests
 ----------------------------------
 
 Each counterexample below came from a run of a model with the named rule
-changed. None is present in the committed models. Each becomes a directed test
-of the top-level testbench.
+changed. None is present in the committed models. The last column names the
+tests that cover the case, or says that none does.
 
 .. list-table::
    :header-rows: 1
 
    * - Change in the model
      - Counterexample
-     - Directed test
+     - Test
    * - FLR frees a tag whose read TLP is still queued
      - A read takes tag 0 and its TLP starts. FLR frees tag 0 and a new read
        takes it while the old TLP is still on the link.
-     - Hold ``tx_wait`` in the middle of a read TLP, raise FLR, end it and
-       issue reads until tag 0 is reused. The completions of the old read must
-       be dropped without an error and the new read must deliver its own data.
+     - Unit test ``tag_cpl_flr_send``, in which a read granted before an FLR
+       and sent after it keeps its tag out of use until its quarantine from
+       the send has passed. No directed top-level test holds a read TLP at
+       ``tx_wait`` across an FLR.
    * - A read failed on poisoned data frees its tag at delivery
      - A read of two completions gets a poisoned first one and is delivered
        with errors. Its tag is reused, and the second completion of the old
        read is still on its way.
-     - Return the first completion of a 128-byte read poisoned, with RCB 64,
-       and hold back the second. With extended tags off, reuse the tag, then
-       send the held completion. It must be dropped without an error and the
-       new read must deliver its own data.
+     - None. Unit test ``tag_cpl_errors`` sends the second completion of a
+       poisoned 128-byte read after the first and requires that it is dropped
+       without an event, but no test reuses the tag in between.
    * - A timed-out read frees its tag at delivery
      - A read times out and is delivered with errors, its tag is reused at
        once, and the host's late completion is still on its way.
-     - Time out a read, issue 32 reads with extended tags off, then send the
-       late completion of the first read. It must be dropped without an error.
+     - Top test ``cpl_timeout``, which times out a read, issues 60 reads with
+       extended tags off and then sends the late completion of the first read.
+       It must be dropped without an error.
    * - A quarantine never ends
      - The liveness property fails: tags run out.
-     - Time out a read and check that its tag is in use again after one
-       further timeout period.
+     - Unit test ``tag_cpl_timeout``, which requires that no tag is held once
+       the quarantine has passed, and ``tag_cpl_flr_send``, which requires
+       that the retired tag is used again. Top test ``corner_flr_200_tags``
+       fails if no tag retired by its FLR is used again.
    * - The check does not forward the previous cycle's commit
      - Two one-unit completions of one tag in consecutive beats. The second is
        checked against the stale lookup and rejected.
-     - Back-to-back 64-byte completions of a 256-byte read with RCB 64, one
-       start per beat.
+     - Top test ``dr1_rcb_split`` and unit test ``tag_cpl_dr1``, with
+       back-to-back 64-byte completions of a 256-byte read with RCB 64.
    * - The check does not forward lane 0 of the same beat
      - Two one-unit completions of one tag in lanes 0 and 1 of one beat. The
        second is rejected.
-     - A 256-byte read with RCB 64 returned as four completions packed two
-       starts per beat, and an 8-byte read at 0x3C returned as two 1-DW
-       completions in one beat.
+     - Top test ``dr1_rcb_split``, with a 256-byte read with RCB 64 returned
+       as four completions packed two starts per beat and an 8-byte read at
+       0x3C returned as two 1-DW completions in one beat, and unit test
+       ``tag_cpl_dr1``.
    * - A nullified completion in lane 0 is forwarded
      - Lane 0 carries a nullified completion and lane 1 the same completion
        again. The second is rejected.
-     - The first completion of a read nullified in lane 0 and resent in lane 1
-       of the same beat, and again in the next beat.
+     - Top test ``dr1_rcb_split`` (its second pass) and unit test
+       ``tag_cpl_dr1``, with the first completion of a read nullified and
+       resent in the same beat.
    * - A tag is granted again while a line of its earlier read waits in the
        buffer (``hnt_cpl_lines``)
      - A read fails with its line still in the buffer, is delivered, and its
@@ -340,6 +341,5 @@ of the top-level testbench.
      - A read is sent and times out. Its late completion arrives in the next
        cycle, the stale lookup still shows the tag sent, and the completion is
        accepted into a retired tag.
-     - Let a read time out with its completion timed to arrive within two
-       cycles of the timeout. It must be dropped without an error and the
-       read must deliver error beats.
+     - None. No directed test times a completion to arrive within two cycles
+       of its read's timeout.
