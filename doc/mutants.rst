@@ -10,7 +10,8 @@ Huntite-TL's table, ``dv/mutants/table.tsv``, holds the 30 rows drawn for it
 and one row added later (m36, which brings back the fault of a survivor that
 had left, see below). The table is committed before any run. A row leaves it
 only when it does not build or its line is gone, and later draws only add
-rows.
+rows. Where a rework only renamed the signals of a row's line, the row stayed
+with the new names and the same fault (m26 here, d09 in Huntite-DLL's table).
 
 Drawing the rows
 ----------------
@@ -32,8 +33,9 @@ blocks) are skipped.
 A candidate is a control line when it is a condition, when its target names
 control state (state, valid, ready, enables, counters, pointers, credits and
 similar words) or when its value is a flag (a ``1'b0`` or ``1'b1``, a
-negation, a comparison or a logical operator). Every other candidate is a data
-line.
+negation, a comparison or a logical operator). A port connection takes its
+kind from the port name alone, and a ``return`` is always a data line. Every
+other candidate is a data line.
 
 Each candidate gets the fault of the first operator in
 ``dv/mutants/operators.tsv`` that applies to it, and only at the first place
@@ -71,7 +73,10 @@ keyed by a constant and the unit and kind), so the same RTL always gives the
 same table. Every unit gets three rows, the remaining rows go to units in a
 shuffled order, and data rows are dealt round-robin in that order until half
 of the 30 rows are data. The test of a row is the first test of its unit
-(the ``dut`` column of the test lists) whose name contains ``random``.
+(the ``dut`` column of the test lists) whose name contains ``random``, or the
+unit's first test when none does. m01, m15 and m23 were later set to older
+tests of their units that catch the fault, and m22 and m35 to tests written
+for them.
 
 When a row leaves the table, ``draw.sh --add UNIT KIND`` appends one row of
 the same unit and kind, taking the next line of the same shuffled order that
@@ -92,15 +97,23 @@ Table columns
    * - ``unit``
      - unit whose file list holds the file
    * - ``file``, ``line``
-     - place of the fault in ``rtl/`` when it was drawn
+     - place of the fault in ``rtl/``
    * - ``kind``
      - ``control`` or ``data``, as defined above
    * - ``old``, ``new``
      - the line before and after the fault, without its indentation
    * - ``test``
-     - name of the test in the unit's test list that must fail
+     - name of the test, from the test lists, that must fail
    * - ``status``
      - ``drawn`` until the first run, then the result of the latest full run
+
+Rows whose code moved in a rework were set to the new file and line by hand:
+m06, m07, m15, m22 to m24, m26 to m30 and m35 in Huntite-TL's table, and d09
+to d11, d13 to d15 and d23 to d26 in Huntite-DLL's. This is needed where the
+text is repeated in its file (m06, m07, m30 and d14) and where it moved to
+another file (m26, m28). Each of these rows keeps its drawn fault. The
+other rows keep their drawn line, and the runner finds their text when it has
+moved.
 
 Running
 -------
@@ -156,6 +169,10 @@ The results are:
      - eqy is missing, crashed, timed out or left a partition undecided
    * - ``baseline-fail``
      - the test fails without the fault
+   * - ``no-test``
+     - the row's test is in no test list
+   * - ``no-result``
+     - the row left no result, for example after a crash of the runner
 
 The run prints one line per row (with the line used, when the text had
 moved), the counts per unit, one line with the table's counts (rows, killed,
@@ -185,8 +202,7 @@ RAM, the FIFOs and the append writer are unchanged, so they are black boxes
 on both sides and their outputs are matched. ``kept_line_q`` and
 ``kept_valid_q`` are left unmatched, so that they sit in one partition and the
 proof sees the flag that guards the line. Every partition is proved by
-induction (depth 5), with PDR as a fallback. The proof takes about two
-minutes on 8 cores.
+induction (depth 5), with PDR as a fallback. The proof has 2,296 partitions.
 
 The script ``dv/mutants/m31.eqy`` compares ``hnt_completer_form`` with its
 mutated copy, in which ``tlp_left_q`` resets to ones. The count is loaded at
@@ -215,10 +231,8 @@ The count, ``in_tlp_q``, ``sop`` and ``need_two_cont`` are left unmatched, so
 that the guard and every net that reads the count stay in one partition
 instead of being cut apart. The former's input ports and its combinational
 data merge are left unmatched too, and each wide output is one partition, so
-the proof has 120 partitions. Induction and PDR are used as for m17. Run
-alone with four jobs on the design of commit ``4001aaf`` it closed every
-partition by induction in 348 s of wall time (152 s of processor time) on a
-machine with a load average near 45.
+the proof has 120 partitions. Induction and PDR are used as for m17, and
+induction closes every partition.
 
 The script ``dv/mutants/m33.eqy`` compares ``hnt_msg_err`` with its mutated
 copy, with memories mapped to registers and the whole unit in one partition.
@@ -227,9 +241,9 @@ The script ``dv/mutants/m05.eqy`` compares ``hnt_msg_err`` with its mutated
 copy, in which the message beat defaults to ones instead of zeros. The beat
 carries the 4-DW header and at most one data DW, and ``eop_dw`` is 3 or 4, so
 only the data DWs after the end DW keep the default. The Huntite-TL
-interface specification (DLL transmit) gives a TLP's DWs up to its end DW a
-meaning and the DWs after it none. Both sides are wrapped in
-``hnt_msg_err_qualified`` (``dv/mutants/hnt_msg_err_qualified.sv``) and
+interface specification (DLL transmit, DLL receive) ends a TLP at its end DW
+(``tx_eop_dw``), so the DWs after it belong to no TLP. Both sides are wrapped
+in ``hnt_msg_err_qualified`` (``dv/mutants/hnt_msg_err_qualified.sv``) and
 flattened, with memories mapped to registers, and the wrapper's outputs are
 compared as a valid beat is read:
 
@@ -249,16 +263,14 @@ compared as a valid beat is read:
 
 The unit's own ports are left unmatched, since they only repeat the wrapper's,
 and each wide output and register is one partition, which leaves 56
-partitions. Induction closes each of them within seconds except the header log
-candidate (``cand_hdr``), a priority mux over the error sources, on which it
-took about five minutes and PDR alone about six. That partition goes straight
-to ABC, where ``dc2`` merges the identical logic of both sides before PDR, and
-PDR stays the fallback for the others. We ran the proof by hand from a copy
-made as the runner makes it, with four jobs, on the design of commit
-``ff8ec10``. It closed in 15 s of wall time (35 s of processor time) on 8
-cores at a load average near 2.5. As a check of the script, the same proof was
-run once with ``eop_dw`` raised to 5 for a message with data, and once with
-data DW 3 set to ones. Both failed on the partition of ``msg_beat_o``.
+partitions. Induction closes each of them quickly except the header log
+candidate (``cand_hdr``), a priority mux over the error sources, on which
+neither induction nor PDR alone was quick. That partition goes straight to
+ABC, where ``dc2`` merges the identical logic of both sides before PDR, and
+PDR stays the fallback for the others. As a check of the script, the proof was
+run by hand from a copy made as the runner makes it, once with ``eop_dw``
+raised to 5 for a message with data and once with data DW 3 set to ones. Both
+failed on the partition of ``msg_beat_o``.
 
 The script ``dv/mutants/d12.eqy`` compares ``hnt_dll_replay`` with its
 mutated copy, in which the bank data of ``hnt_dll_replay_lanes`` defaults to
@@ -273,24 +285,22 @@ register per word, and the words are matched by name. ``bank_in``,
 the data and the push that guards it stay in one partition. Each bank FIFO is
 one partition, each lane unit's own logic is one and the rest of the unit is
 one, so the proof has 11 partitions instead of one for each bit of the FIFO
-words. Every partition closes by induction of length 1. Run by hand with four
-jobs at commit ``a0d9dc1``, from a copy made as the runner makes it, it took
-175 s of wall time (621 s of processor time) on 8 cores whose load average
-was near 1.3 before the run. As a check of the script, it was run once on a
-copy in which a lane pushed from slot 1 is written as ones. It failed on 8 of
-the 11 partitions, but only after 1,714 s with two jobs, since induction gives
-no answer there and PDR has to find the difference. A later change that made
-the row a real fault could therefore end at the proof's limit, as a proof
-error, which fails the run as well.
+words. Every partition closes by induction of length 1. As a check of the
+script, it was run once by hand on a copy in which a lane pushed from slot 1
+is written as ones. It failed on 8 of the 11 partitions, but slowly, since
+induction gives no answer there and PDR has to find the difference. A later
+change that made the row a real fault could therefore end at the proof's
+limit, as a proof error, which fails the run as well.
 
 Results
 -------
 
-The latest full run is ``dv/mutants/run.sh --update`` on both tables at
-commit ``1cee295``, which is what ``make mutants`` runs with the status column
-written back. It used the target's defaults (8 rows at once, four solver jobs
-per proof, 1,800 s per proof) on 8 cores at a load average near 3, and took
-368 s for Huntite-TL's table and 241 s for the DLL's. Both passed:
+The figures are those of ``make mutants`` in the CI run at ``b61ce9a``, whose
+RTL, tables and scripts are those of the present commit. It used the target's
+defaults (8 rows at once, four solver jobs per proof, 1,800 s per proof) on 8
+cores, beside the coverage lane, and took 763 s for both tables. Both passed.
+The status column was last written by ``run.sh --update`` at ``1cee295``, on
+the same RTL, and agrees with it.
 
 .. list-table::
    :header-rows: 1
@@ -312,18 +322,13 @@ per proof, 1,800 s per proof) on 8 cores at a load average near 3, and took
      - none
 
 No row was gone, ambiguous, timed out or undecided. The proofs set the time:
-m33 took 360 s, d12 207 s, m17 158 s, m31 116 s and m05 25 s, and every other
-row ended within 10 s. Rows marked with a line below were found there by
-their text, away from their drawn line. The arbiter's rows m26 and m27 and
-the request unit's m28 to m30 had moved with the split of those units (m26 to
-``hnt_tx_arb_drain.sv``, m28 to ``hnt_tx_req_split.sv``).
+m33 took 455 s, d12 295 s, m17 176 s, m31 149 s and m05 26 s, and every other
+row ended within 11 s. Rows marked with a line below were found there by
+their text, away from the line in the table.
 
-An earlier full run, with ``JOBS=4 PROOF_JOBS=2 PROOF_TIMEOUT=2400`` at
-commit ``91ab62d`` on 8 cores shared at a load average near 37, took 922 s,
-with m17 at 699 s, m31 at 338 s and m33 at 803 s. m33 spends about 400 s of
-processor time in one partition, so the default limit of ``PROOF_TIMEOUT`` is
-1,800 s, which leaves room on a loaded or smaller machine. An undecided proof
-still fails the row.
+m33 spends its time in its one partition (447 s of processor time in that
+run), so the default limit of ``PROOF_TIMEOUT`` is 1,800 s, which leaves room
+on a loaded or smaller machine. An undecided proof still fails the row.
 
 .. list-table::
    :header-rows: 1
@@ -560,10 +565,9 @@ Open rows and waivers
 
 * m31 (``hnt_completer``, reset value of ``tlp_left_q``) survives its test and
   depends on the proof described above. Its first form, with every net of
-  the former matched by name, did not finish: one bit per partition gave 4,912
-  partitions, and the run stopped at the 1,800 s limit with 2,143 proved and
-  none failed. The present form cuts only at registers and the wide outputs,
-  which leaves 120 partitions.
+  the former matched by name, gave one partition per bit and did not finish
+  within the 1,800 s limit. The present form cuts only at registers and the
+  wide outputs, which leaves 120 partitions.
 * m33 (``hnt_msg_err``) narrows the cast of the constant 5 to ``TlpDwW - 1``
   bits, which still holds it, so the fault changes no logic. It survives its
   test and has the proof ``dv/mutants/m33.eqy``, in which the whole unit is
@@ -575,8 +579,8 @@ Open rows and waivers
   ``tx_arb_drr_shares_1`` (``dv/unit/tx_arb_drr``) keeps every class
   saturated with random TLP sizes and checks that the DWs served per quantum
   of any two classes differ by no more than one quantum and one maximum TLP
-  of each. It fails on the fault (classes differ by up to 500 quanta), so
-  the row names it.
+  of each. It fails on the fault (in CI at ``b61ce9a`` two classes differed
+  by up to 1,173 quanta, against bounds below 5), so the row names it.
 * m22 (``hnt_tag_cpl``, every tag quarantined at reset) is killed by
   ``tag_cpl_reset_grant_late``, which presents a tag request in the second
   cycle after reset and requires the grant in that cycle. The row keeps that
@@ -585,8 +589,8 @@ Open rows and waivers
   As a check of the script, the same proof with ``kept_valid_q`` also reset
   to one was run once and failed on the partition of ``src_a``.
 * m05 (``hnt_msg_err``) sets the unused DWs of a message beat to ones instead
-  of zeros. No test can fail on it, because the interface specification gives
-  the DWs after the end DW of a TLP no meaning and the DLL ignores them. It
+  of zeros. No test can fail on it, because under the interface specification
+  the DWs after the end DW belong to no TLP, and the DLL ignores them. It
   was waived for that reason until the proof ``dv/mutants/m05.eqy`` (above)
   showed it equivalent on the beat as a consumer reads it.
 * m36 (``hnt_tx_arb``) brings back the fault of m25. m25 set the zero fill of
@@ -605,11 +609,10 @@ Open rows and waivers
   1,800 s when it was split.
 * m04, m13, m16, m25 and m34 left the table because their lines are gone, and
   m31 to m33 and m35 were drawn in their place (``dv/mutants/retired.txt``).
-  Of these, only m25 had survived: m04 was killed before its line went, and
-  m13, m16 and m34 left before any run reached them. m25's fault is back as
-  m36, and the others were not brought back. m06, m07 and m30 had moved to
-  lines whose text is repeated in their files, so their line numbers were set
-  to the moved line, found from the code around the drawn line.
+  Of these, only m25 had survived: m04 was killed before its line went, m13
+  and m16 were already gone at the first run, and m34 left before any run
+  reached it. m25's fault is back as m36, and the others were not brought
+  back.
 
 Other limits of the method:
 
@@ -627,9 +630,9 @@ Other limits of the method:
   the unchanged one in the mutated line alone, as the runner makes it.
 * The proofs of m05 and m31 compare outputs as their consumers read them,
   through the wrappers in ``dv/mutants/``. They rest on the qualification:
-  for m05 that the interface specification gives the DWs after a TLP's end
-  DW no meaning, for m31 that the Cpl queue and the error collector read the
-  beat and the error fields only with their valids. A consumer that read
+  for m05 that the DWs after a TLP's end DW belong to no TLP, for m31 that
+  the Cpl queue and the error collector read the beat and the error fields
+  only with their valids. A consumer that read
   more would need the proof made again.
 
 Huntite-DLL
@@ -640,8 +643,10 @@ with ids ``d01`` to ``d30``, drawn once by ``BLOCK=dll dv/mutants/draw.sh``
 with the same operator list and candidate rules over the eight DLL units
 (every file list ``rtl/dll/hnt_dll_*.f`` but the block's own list), three rows
 a unit at least and half of them data rows, and committed before any run. Its
-own seed keeps the draw repeatable. The test of a row is the unit's first
-random unit test unless a later test was written for it. ``make mutants`` runs
+own seed keeps the draw repeatable. The test of a row is chosen as for
+Huntite-TL's table, which gives ``hnt_dll_fc`` its first test, since none of
+its tests has ``random`` in its name. d14 was later set to an older test that
+catches it, and d05 and d30 to tests written for them. ``make mutants`` runs
 every row after those of Huntite-TL, with the waivers of
 ``dv/mutants/dll_waivers.txt``, which holds none. No row has left the table.
 
@@ -652,9 +657,7 @@ spacing, d04 by a check that the TL's limits are zero while the link is down,
 d10 and d11 by end lanes without a start after a core reset, and d27 by a
 check that the STP token fields are zero on an idle beat. d14 is caught in
 ``replay_link_reset_1`` by an assertion inside the replay unit
-(``drop_only_after_jump``), not at a port, and its line number was set to the
-line it moved to, found from the code around it, because its text is
-repeated in the file. Three rows took longer:
+(``drop_only_after_jump``), not at a port. Three rows took longer:
 
 * d05 (``hnt_dll_fc``, reset value of ``recorded_q``) cannot be seen at the
   block's ports, because there the link reset clears the register in every
@@ -683,6 +686,4 @@ repeated in the file. Three rows took longer:
   the room and fails unless at least one such beat is decided by the
   boundary. It fails on d30, so the row names it.
 
-No row of either table was redrawn and no fault was rewritten. The test
-columns of d05 and d30 name the tests written for them, as that of m35 does
-in Huntite-TL's table, and m36 is the one row that came back.
+No row of either table was redrawn, and m36 is the one row that came back.
