@@ -49,14 +49,19 @@ What is counted
 * A line is a source line inside a procedural block (``always_ff``,
   ``always_comb``, functions). Verilator places no line point on a continuous
   assignment, so ``assign`` statements are not counted.
-* A branch is an arm of an ``if``, a ``case`` item or an arm of a ``?:``,
-  wherever it stands.
+* A branch is an arm of an ``if`` or of a ``?:``, wherever it stands. A
+  ``case`` item is counted as a line.
 * A line is hit when any instance hit it in any passing test, in a unit
-  testbench or at the top level. A branch is counted once for each
-  parameterization of its module and is hit when any instance of that
-  parameterization took it.
-* A unit is the file list of ``rtl/`` that holds the file. Files of the shared
-  list are reported as ``common``, and ``hnt_top.sv`` as ``hnt_top``.
+  testbench or at the top level. A branch is counted once for each name that
+  Verilator gives a specialization of its module (the ``page`` of the point,
+  for example ``hnt_skid__Tz5``) and is hit when any instance under that name
+  took it. The names are given per model, so one parameter set can be counted
+  several times, once in each model that builds it, and one name can stand
+  for different parameter sets in different models.
+* A unit is the file list of ``rtl/`` that holds the file. The files of the
+  wrapper list (``hnt_wrappers.f``, with the RAM wrappers, the synchronizer,
+  the FIFO and the skid buffer) are reported as ``hnt_wrappers``, and
+  ``hnt_top.sv`` as ``hnt_top``.
 
 Expression and toggle coverage are not measured.
 
@@ -74,8 +79,8 @@ the files, the selector and the reason.
      - Reason
    * - ``rtl/*``
      - Every ``ifndef SYNTHESIS`` region
-     - Assertions and the helper logic that feeds them. The code is compiled
-       out of synthesis, so it is no part of the netlist.
+     - Assertion and checker code, compiled out of synthesis, so it is not
+       part of the netlist.
 
 The macro simulation models of ``rtl/macros/`` are not in the default file
 list and are not measured. They stand for the PDK's RAM macros.
@@ -83,56 +88,22 @@ list and are not measured. They stand for the PDK's RAM macros.
 Run time
 --------
 
-The machine is shared, so every wall time below is given with the load
-average (``uptime``) at the time, and CPU seconds are given where we had
-them. All figures were taken on the 8-core build machine.
+The top-level model takes longest to build. In the coverage lane of the CI
+run at ``b61ce9a`` (``JOBS=4``) the model of ``hnt_tb`` was built in 704 s and
+each unit model in 29 s to 154 s.
 
-Before the changes of this section, ``make coverage`` spent most of its
-time on the top-level model. The testbench started every test from one
-``initial`` block, and Verilator inlines every task into its caller, so the
-model held one C++ coroutine of 218,656 lines (an 18 MB file). We measured:
+The top-level testbench starts its tests from seven ``initial`` blocks, each
+of which runs one group of tests. Verilator inlines every task into its
+caller, so from a single ``initial`` block every test would end up in one C++
+routine, which the compiler takes far longer to build. The setup block hands
+its random state to the test, so that a seed gives the same stimulus whichever
+block runs the test.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Before
-     - After
-   * - Verilation of ``hnt_tb``
-     - 195 CPU s (14.3 min wall at load 46)
-     - 20 CPU s (1.8 min wall at load 50)
-   * - Largest routine of ``hnt_tb``
-     - 218,656 lines, 16.4 MB file
-     - 113,714 lines (the directed and error tests)
-   * - Build of ``hnt_tb`` at ``-O0``
-     - not finished after 223 CPU s on its largest file alone
-     - 287 CPU s for the whole model, before the log and transmit tests
-       were added (11.5 min wall at load 50 to 60, four compiler jobs)
-
-We changed three things:
-
-* The top-level testbench now starts its tests from six ``initial`` blocks,
-  two for the tests of ``hnt_tb.sv`` and one for each group of included
-  tests. The setup block hands its random state to the test, so that a seed
-  draws the same numbers as before. All 92 top-level tests were run in the
-  simulator after the change, and exactly the five in the known-issues list
-  failed. For ten of twelve sampled tests the summary line was the same as
-  before. The two ``log_tiny_cross`` seeds ran 27 cycles fewer and 19
-  cycles more, and passed both times. We did not find the cause. A likely
-  one is the order in which processes wake at one clock edge.
-* Testbench code carries no coverage counters. On ``append_random_1`` the
-  RTL points and their hits were the same with and without the counters.
-* Unit builds and tests fill the other cores while the top-level model
-  builds.
-
-Three more ideas did not work. Unit models at ``-O1`` gave the same
-coverage data and ran ``append_random_1`` in 1.6 CPU s instead of 10.6, for
-a build of 23.7 CPU s instead of 22.5, but the unit testbench of ``hnt_rx_fc`` then took the compiler
-over 390 CPU s on one file, against a 161 s wall-clock build at ``-O0`` (load 35), so
-``-O0`` stays the default. Verilator 5.052 refuses ``no_inline`` for tasks
-in a control file, and the ``no_inline_task`` comment fails because the tasks
-use module variables. With clang 14 the largest file needed over 11 GB of
-memory at ``-O0``.
+Unit models at ``-O1`` gave the same coverage data and ran faster, but the
+unit testbench of ``hnt_rx_fc`` then took the compiler much longer than at
+``-O0``, so ``-O0`` stays the default. Verilator 5.052 refuses ``no_inline``
+for tasks in a control file, and the ``no_inline_task`` comment fails because
+the tasks use module variables.
 
 Coverage and CI
 ~~~~~~~~~~~~~~~
@@ -143,20 +114,22 @@ beside them on ``CI_COVERAGE_JOBS`` cores (4 by default). ``make ci
 CI_COVERAGE=0`` leaves coverage out. Coverage is measured for Huntite-TL; the
 data link layer's tests are not part of it.
 
-The CI run on a clean clone at ``d5c8e92``, on an 8-core machine, passed in
-1,152 s. The coverage lane took 1,151 s of that, while the other targets took
-1,051 s together (lint 17 s, elab 2 s, formal 421 s, mutants 415 s, test
-196 s). Runs on a machine shared at a load of 35 to 80 did not finish in 32
-minutes, and the proofs' own 780 s time-outs fail under such a load.
+The CI run on a clean clone at ``b61ce9a``, on an 8-core machine, passed in
+1,616 s (load 0.3 at the start and 35 at the end). The other targets took
+1,616 s one after another (lint 31 s, elab 4 s, formal 641 s, mutants 763 s,
+test 177 s), and the coverage lane took 1,186 s beside them. The longest
+formal proof of that run (``hnt_tx_arb_cover``) took 640 s of its 780 s
+time-out, so on a more heavily loaded machine ``make formal`` can fail on a
+time-out.
 
 Results
 -------
 
-The figures are those of the coverage lane of the CI run at ``d5c8e92``. It
-merged 195 tests, which all passed under Verilator. The one listed known
-failure, ``tag_cpl_throughput_any_order``, is left out of the merge. Every
-one of the 26 cover points was hit. Lines and branches are those left after
-the exclusions.
+The figures are those of ``make coverage`` in the coverage lane of the CI run
+at ``b61ce9a``. It merged 195 tests, which all passed under Verilator. The one
+listed known failure, ``tag_cpl_throughput_any_order``, is left out of the
+merge. Every one of the 26 cover points was hit. Lines and branches are those
+left after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -233,15 +206,19 @@ The least covered files are these:
   deficit of a passed class that went idle while positive, and some arms of
   the second choice of a cycle.
 * ``hnt_top.sv`` (41 of 43 lines, 16 of 18 branches).
-* ``hnt_msg_err.sv`` (138 of 145 lines). The ``default`` arms of the kind
-  rotation and of the ready-flag select are never taken, because the kind
-  holds one of its three legal values. They keep every index in range and
-  cannot be reached from the ports.
+* ``hnt_msg_err.sv`` (138 of 145 lines). The seven missed lines are every
+  ``case`` item of ``next_kind`` and ``kind_ready``, each of which returns
+  from the function. Verilator counts none of them, although both functions
+  are entered in every test (160,820 and 212,071 times), so the figure does
+  not reflect the logic. We did not find the cause.
 * ``hnt_tag_table.sv`` (145 of 148 lines, 96 of 100 branches). Three
-  encodings of ``cpl_timeout_range`` are never selected.
-* ``hnt_tx_arb_queue.sv`` holds most of the other missed branches of
-  ``hnt_tx_arb``, among them drop arms that a queue takes only with the
-  matching ``DropAll`` value.
+  encodings of ``cpl_timeout_range`` (25 us, 10 ms and 150 ms) are never
+  selected. The missed branches are the floor of a tick period at one cycle
+  and the implicit ``else`` of the update on a sent tag, each counted once in
+  ``hnt_tb`` and once in the unit testbench.
+* ``hnt_tx_arb_queue.sv`` holds the other 18 missed branches of
+  ``hnt_tx_arb``, each an arm that a queue takes only with the other
+  ``DropAll`` value.
 
 Cover points
 ------------
@@ -253,11 +230,11 @@ It watches headers on both DLL ports, so it needs no internal signal.
 
 An outstanding read is a Memory Read TLP sent and not yet ended by its last
 completion. A completion is the last one when its Byte Count fits in its own
-payload or when it carries no data. An open write is a DMA write request
-accepted and not yet answered by a done response with its id. The size of
-each open id is kept, so that open 4 KB writes (at least 4,096 bytes) and open
-16-byte writes (completion-queue entries) are counted apart. FLR and link down
-clear the counts.
+payload, or when it carries no data and its status is not Successful
+Completion. An open write is a DMA write request accepted and not yet answered
+by a done response with its id. The size of each open id is kept, so that open
+4 KB writes (at least 4,096 bytes) and open 16-byte writes (completion-queue
+entries) are counted apart. FLR and link down clear the counts.
 
 .. list-table::
    :header-rows: 1
@@ -267,90 +244,88 @@ clear the counts.
      - Hits
    * - ``rx_two_starts``
      - Two TLPs start in one receive beat.
-     - 3,009
+     - 4,199
    * - ``rx_two_cpl_starts``
      - Two completions start in one receive beat.
-     - 2,049
+     - 2,661
    * - ``tx_end_then_start``
      - A transmitted TLP ends in lane 0 and the next starts in lane 1.
-     - 14,014
+     - 15,990
    * - ``tx_wait_on_end``
      - ``tx_wait`` holds a beat that ends a TLP.
-     - 29,101
+     - 31,823
    * - ``tx_ur_completion``
      - A UR completion is sent.
-     - 214
+     - 229
    * - ``err_malformed`` to ``err_fc_protocol``
      - Each of the eight bits of ``err_event`` pulses.
-     - 6 to 404 each
+     - 8 to 417 each
    * - ``cfg_mps_change_busy``
      - An MPS change is acknowledged while a DMA write is open.
-     - 37
+     - 43
    * - ``cfg_mrrs_change_busy``
      - An MRRS change is acknowledged while a read is outstanding.
-     - 26
+     - 27
    * - ``cfg_rcb_change_busy``
      - An RCB change is acknowledged while a read is outstanding.
-     - 11
+     - 13
    * - ``cfg_bme_clear_busy``
      - ``bme`` is cleared while DMA traffic is open.
-     - 24
+     - 21
    * - ``flr_busy``
      - FLR is acknowledged while DMA traffic is open.
-     - 17
+     - 25
    * - ``link_down_busy``
      - The link goes down while DMA traffic is open.
-     - 5
+     - 9
    * - ``dma_write_aborted``
      - A write done response has ``aborted`` set.
-     - 262
+     - 221
    * - ``dma_read_error_beat``
      - A read-data beat with ``err`` is taken.
-     - 11,497
+     - 10,404
    * - ``corner_ur_wait``
      - ``tx_wait`` holds a beat that ends a maximum-size write and starts a
        UR completion.
      - 9
    * - ``corner_mps_512_to_128``
      - MPS is lowered from 512 to 128 bytes while a 4 KB DMA write is open.
-     - 5
+     - 6
    * - ``corner_discard_then_start``
      - A nullified TLP ends in lane 0 of the beat where the next TLP starts.
-     - 869
+     - 1,219
    * - ``corner_flr_200_tags``
      - FLR is acknowledged with at least 200 reads outstanding.
      - 3
    * - ``corner_msix_behind_cq``
      - A 4-byte DMA write (an MSI-X message) is accepted while a 16-byte write
        (a completion-queue entry) is open.
-     - 805
+     - 752
 
-Hits are those of the run at ``1b31fff``. The five corner cases of the
-requirements are the ``corner_`` points, and the report prints the hits of
+Hits are those of the same CI run at ``b61ce9a``. The five corner cases of
+the requirements are the ``corner_`` points, and the report prints the hits of
 each. There is no cover point yet for two TLP
 starts in one transmit beat, which the arbiter now sends. The unit tests of
 the arbiter check that case themselves (``tx_arb_pairs_1`` and ``_2``).
 
 The receive parser's unit testbench also keeps its own goals (every route,
-kind and error, straddled and nullified starts, digests, bad lengths) and
-fails when one is missed, so those goals are covered whenever it passes.
+kind and error, straddled and nullified starts, digests, bad lengths), and
+its directed tests (``rx_parse_directed_1`` and ``_2``) fail when one is
+missed, so those goals are covered whenever they pass.
 
 Known gaps
 ----------
 
-* No test failed under Verilator alone at ``1b31fff``. The sixteen such
-  failures of the first run were testbench faults (a stale class handle, an
-  expectation ahead of its RTL, a monitor that dropped a TLP finished at link
-  down) or were not reproduced, and are gone.
-* ``make coverage`` runs in CI beside the other targets, and its lane is
-  the longest, so CI takes about as long as coverage does.
+* One test fails under Verilator alone at ``b61ce9a``. The listed known
+  issue ``tag_cpl_throughput_any_order`` passes in the simulator but misses
+  its 40 bytes-per-cycle figure under Verilator.
 * The top-level model is still built at ``-O0``. We did not measure
   ``-O1`` on it.
 * The top-level tests wait until every unit test has run. With ``JOBS=4``
-  the unit models are built one at a time, and in the run at the end of
-  this file the top-level model was ready 323 s before the unit tests were
-  done. Starting the top-level tests as soon as their model is ready would
-  save that time.
+  the unit models are built one at a time, and in the CI run at ``b61ce9a``
+  the top-level model was ready about 340 s before the unit tests were done.
+  Starting the top-level tests as soon as their model is ready would save
+  that time.
 * ``-O1`` was measured on two unit testbenches only. A level per model
   might pay off, and was not tried.
 * Line coverage does not see continuous assignments, so logic written as
