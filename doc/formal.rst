@@ -23,12 +23,16 @@ Running the proofs
 to ``build/formal``. A failed, undecided or timed-out task fails the target,
 and each ``.sby`` file stops at 780 s.
 
-Every harness holds reset in the first cycle and releases it for good. The
-units are read with ``SYNTHESIS`` defined, so their own concurrent assertions
-stay with the simulator. Memories are mapped to registers.
+Every harness holds reset in the first cycle. The transmit arbiter, request
+unit, append writer, tag table and framer harnesses then keep it released, and
+the class arbiter, progress and Ack and Nak harnesses leave it free in every
+later cycle. The units are read with ``SYNTHESIS`` defined, so their own
+concurrent assertions stay with the simulator. Memories are mapped to
+registers.
 
-Every proof has a cover task, so that constraints or a tool step that remove
-the checked behaviour show up as an unreached cover and not as a quiet pass.
+Every proof except the class arbiter contract (``hnt_tx_arb_drr``) has a
+cover task, so that constraints or a tool step that remove the checked
+behaviour show up as an unreached cover and not as a quiet pass.
 This caught one such case: a free choice declared as an undriven net with the
 ``anyseq`` attribute was folded to a constant by the optimizer, and the
 arbiter never granted. The stand-in now takes its choices from a register.
@@ -44,8 +48,8 @@ unbounded result by induction or PDR. A depth is that of a bounded proof.
 "Simulated" means the assertion runs only in the simulator, in every test
 whose testbench holds the unit.
 
-The results are those of ``make formal`` at commit ``f719bfd``, in the
-results table below.
+The results are those of ``make formal`` in the CI run at commit ``b61ce9a``,
+given in the results table below.
 
 .. list-table::
    :header-rows: 1
@@ -75,7 +79,7 @@ results table below.
        (``formal/hnt_append_props.sv``), ``payload_bit``,
        ``open_payload_bit`` (``formal/hnt_append_fv.sv``)
      - Harness around ``hnt_append``, and ``formal/hnt_append_bind.sv``
-       into every ``hnt_append`` in simulation
+       in the top-level and append unit testbenches
      - Proved by k-induction (two steps)
    * - Packet-passing rules, transmit
      - ``order`` (``formal/hnt_tx_arb_fv.sv``)
@@ -131,11 +135,12 @@ results table below.
      - BMC, passes to depth 17 on ``hnt_tx_req``
    * - Exclusive tag ownership
      - ``grant_unowned``, ``grant_in_range``, ``grant_not_retired``,
-       ``live_is_owned`` (``formal/hnt_tag_table_fv.sv``,
-       ``formal/hnt_tag_table_props.sv``)
+       ``live_is_owned`` (``formal/hnt_tag_table_fv.sv`` for one watched
+       tag, ``formal/hnt_tag_table_props.sv`` for every tag)
      - Harness around ``hnt_tag_table``, and ``formal/hnt_tag_table_bind.sv``
        in simulation
-     - Proved by induction at depth 4
+     - Proved by induction (depth 4, closes at two steps) in the harness.
+       The every-tag module is simulated only.
    * - Progress of the transmit classes: a candidate class is chosen within
        a stated number of cycles
      - ``chosen_in_time``, ``chosen_in_time_enabled``
@@ -150,9 +155,10 @@ results table below.
 Proof techniques
 ----------------
 
-The four techniques of the reference documents (section "TL: verification
-strategies" and the property and constraint sets that follow it) are each
-used by one proof:
+We use three of the strategies of the reference documents' section "TL:
+verification strategies" (localization, datapath abstraction and
+assume-guarantee) and the staged verification of the section of that name.
+Restrictions, which the first section also lists, are given with each proof.
 
 .. list-table::
    :header-rows: 1
@@ -170,8 +176,8 @@ used by one proof:
      - One marked bit per watched TLP, and one data bit per DW of the log
    * - Assume-guarantee between ``hnt_tx_req`` and ``hnt_tx_arb``
      - ``hnt_tx_req`` and ``hnt_tx_arb``
-     - ``hnt_tx_stream_props`` is proved on the request unit's outputs and
-       assumed on the arbiter's inputs
+     - ``hnt_tx_stream_props`` is proved on the request unit's P and NP
+       outputs and assumed on all four arbiter inputs, with shorter TLPs
    * - Staged constraint sets
      - ``hnt_tx_arb``
      - Tasks ``stage1`` (posted only), ``stage2`` (non-posted and
@@ -181,7 +187,8 @@ Transmit arbiter
 ----------------
 
 The harness ``hnt_tx_arb_fv`` drives all four queue inputs, the DLL wait, the
-credit limits and both resets, and checks the link side only.
+credit limits, the drain mark, both resets and the completion abort, and
+checks the link side only.
 
 .. list-table::
    :header-rows: 1
@@ -209,25 +216,29 @@ in any cycle, or none, so the order proof holds for every choice the real
 arbiter can make. Its choices rotate out of a 32-entry register with no reset
 and no initial value, so every sequence of choices is possible for 32 cycles,
 beyond the proof depth. The stand-in relies only on the arbiter contract in
-``hnt_tx_arb_drr_props``: a grant goes to a candidate and only when enabled.
-We prove that contract on the real ``hnt_tx_arb_drr`` by induction.
+``hnt_tx_arb_drr_props``: a grant goes to a candidate and only when enabled,
+and a second grant only to a class that may follow the first. We prove that
+contract on the real ``hnt_tx_arb_drr`` by induction, together with the
+charge of both TLPs chosen in one cycle, for TLPs of 1 to 1,028 DWs.
 
 Datapath abstraction. Two TLPs, X and Y, are chosen by a class and an arrival
-index (0 to 14) given in the first cycle and held. Each carries a one at its
-own arbitrary bit of its first lane (DWs 1 to 7, inside the TLP), and every
-other beat of every queue carries a zero at both bits in both lanes. The marks
-then identify X and Y on the link without a model of the queues, and since
-the pair is free the properties hold for every pair. The arbiter control does
-not read data, so tracking one bit per TLP suffices.
+index (0 to 14) given in the first cycle and held. X carries a one at bit 0
+and Y at bit 1 of DW 1 of its first lane, and every other beat of every queue
+carries a zero at both bits in both lanes. The marks then identify X and Y on
+the link without a model of the queues, and since the pair is free the
+properties hold for every pair. The arbiter moves only whole lanes and its
+control does not read data, so one fixed bit stands for any other.
 
-Resets. A function or link reset while X is queued may drop it. Y is then
-free to leave without X only if Y was queued after that reset, or if Y is a
-completion, which survives a function reset unchosen. A younger TLP of the
-same class that is queued at the same reset and still sent must still follow
-X.
+Resets. A function reset, a link reset or a completion abort while X is queued
+may drop it. Y is then free to leave without X only if Y was queued after that
+reset or abort, or if Y is a completion, which survives a function reset
+unchosen. A younger TLP of the same class that is queued at the same reset and
+still sent must still follow X.
 
 Assume-guarantee. The producer contract ``hnt_tx_stream_props`` is assumed on
-all four inputs and proved on the outputs of ``hnt_tx_req`` (next section).
+all four inputs, with the TLP sizes of the restrictions below. It is proved
+on the P and NP outputs of ``hnt_tx_req`` (next section) for TLPs of up to
+132 DWs, and is checked in simulation only for Cpl and Msg.
 
 .. list-table::
    :header-rows: 1
@@ -245,8 +256,8 @@ all four inputs and proved on the outputs of ``hnt_tx_req`` (next section).
        message), header size from Fmt, ``tlp_dw`` equal to header plus Length.
    * - ``meta``
      - Credit type of the class, data credits ``ceil(payload/4)``, RO equal to
-       the header attribute, ``is_read`` for reads only, tag equal to the
-       header tag.
+       the header attribute, ``is_read`` for reads only, and for a read,
+       tag equal to the header tag.
 
 The contract lapses in a cycle with ``fn_reset_i`` or ``link_reset_i`` high,
 and a producer restarts with a start beat afterwards.
@@ -254,7 +265,8 @@ On the Cpl input the contract lapses with ``cpl_abort_i`` or ``link_reset_i``
 instead, because the completer finishes a partly written completion during a
 function reset. There only ``held`` lapses while ``fn_reset_i`` is high, since
 a completion beat not yet taken may be withdrawn when the reset cancels its
-context.
+context. The completer aborts a completion only in a cycle in which it
+presents no completion beat.
 
 Staged constraint sets:
 
@@ -265,40 +277,51 @@ Staged constraint sets:
      - Inputs allowed
    * - 1
      - Posted only (P and Msg), NP and Cpl valid low. One InitFC strobe.
-       No function reset, and the link comes up once and stays up.
+       No function reset and no completion abort, and the link comes up once
+       and stays up.
    * - 2
      - All four classes, otherwise as stage 1.
    * - 3
-     - As stage 2, with function reset, link reset and UpdateFC strobes at any
-       time.
+     - As stage 2, with function reset, completion abort, link reset and
+       UpdateFC strobes at any time.
 
 The link partner is legal in every stage. It never lowers a limit and never
 grants more than 127 header or 2,047 data credits beyond the credits of the
 TLPs it has received. An InitFC value of zero means infinite credits.
 
 Restrictions. P and Cpl TLPs are at most 24 DWs (two beats) and messages at
-most 5 DWs. Queue depths, the datapath width and the quanta are those of the
-design.
+most 5 DWs. Queue depths and the datapath width are those of the design.
 
 Transmit request unit
 ---------------------
 
 ``hnt_tx_req_fv`` checks ``hnt_tx_stream_props`` on the P and NP outputs, with
 the P limit at a 4-DW header and 128 DWs of payload and the NP limit at 4
-DWs, and that neither output is valid during a function reset. These are the
-guarantees that the arbiter proof assumes.
+DWs, and that neither output is valid during a function reset. The arbiter
+proof assumes these guarantees for P TLPs of at most 24 DWs only.
 
 The application follows the interface rules: requests and data are held
 while stalled, a write gets exactly ``ceil(len/64)`` data beats with
 ``last`` on the final one, and data is offered only for an accepted request.
-A new configuration comes only with the rise of ``cfg_pend_i``. ``mps`` and
-``mrrs`` take any encoding.
-
 These application rules, the reset in the first cycle and the instance of
 ``hnt_tx_req`` sit in ``hnt_tx_req_env_fv``, which both request unit
-harnesses instantiate. The order harness (``hnt_tx_req_order_fv``) sets two
-pending writes, writes of at most 128 bytes and no function reset, and reads
-the address and length of the head write from it.
+harnesses instantiate. ``hnt_tx_req_fv`` adds the configuration and message
+ports. A new configuration comes only with the rise of ``cfg_pend_i``,
+``mps`` and ``mrrs`` take any encoding, and a message is accepted only when
+it is offered with none waiting.
+
+The order harness (``hnt_tx_req_order_fv``) reads the address and length of
+the head write from the shared module and narrows the inputs further:
+
+* at most two writes await their data, each of at most 128 bytes and inside
+  the first 4 KB page;
+* the configuration is fixed from the first cycle with bus mastering
+  enabled, and writes come only after the request unit has adopted it, so no
+  write is aborted;
+* there is no function reset, no read request and no error event, so only
+  application messages are checked, and their content is zero;
+* a stalled message request is held, and the message queue takes a waiting
+  message at once.
 
 Restrictions. Requests are at most 1,024 bytes, at most four writes await
 their data, and payload bits are tied to zero. No checked property reads
@@ -333,11 +356,13 @@ data and the other 31 bits are tied to zero (the ``Bit`` parameter selects
 another bit). Registers without reset start at zero, so the tied bits fold
 away.
 
-Segments follow the receive segment stream: a start carries 3 or 4 header
-DWs before its payload, segment 1 is always a start at DW 11 or later, and
-when it is present segment 0 ends in lane 0. ``LineAw`` is 2, a ring of four
-lines, and ``clear_i`` is free. TLP length is not limited, so a TLP may wrap
-the ring.
+Segments follow the receive segment stream. A start comes only when no TLP
+is open, and its payload begins at DW 3 or later. A continuing segment is in
+lane 0 from DW 0. Segment 1 is always a start at DW 11 or later, and when it
+is present segment 0 ends its TLP within lane 0. Only a segment that ends a
+TLP may drop it. ``LineAw`` is 2, a ring of four lines, and ``clear_i`` is
+free. TLP length is not limited, so a TLP may wrap the ring. The watched TLP
+is one of the first seven after reset and before any clear.
 
 Every property of the harness, the count checks included, is proved by
 k-induction in one task. Induction closes at two steps once these invariants
@@ -377,10 +402,12 @@ Tag table
 ---------
 
 ``hnt_tag_table_fv`` watches one tag, given in the first cycle and held. The
-table is driven as the completion unit drives it: a grant takes the offered
-tag and is recorded in the next cycle, a free names a live tag, and
-completion updates commit only to live tags. ``TimeoutShift`` is 24, so
-timeouts and quarantine end within a few cycles.
+table is driven as the completion unit drives it: a grant comes only when the
+table offers a tag and never during a function reset, it takes the offered
+tag and is recorded in the next cycle, a free names a live tag that is not
+being recorded in that cycle, and completion updates commit only to live
+tags. The requester ID is tied to zero. ``TimeoutShift`` is 24, which cuts
+the tick period to between 1 and 253 cycles, depending on the timeout range.
 
 .. list-table::
    :header-rows: 1
@@ -403,13 +430,13 @@ Class arbiter progress
 ``hnt_tx_arb_drr_progress_fv`` drives the real ``hnt_tx_arb_drr`` with the
 design's quanta (160 DWs for P and Cpl, 32 for NP and Msg) and every TLP size
 from 1 to 1,028 DWs, a 4-DW header with 1,024 DWs of payload. Candidates,
-enable, sizes, pairs and the clear are free in every cycle. Only one
-constraint is added, taken from ``hnt_tx_arb``: a class other than the first
-is offered as a second only when it is a candidate itself. The unit's
-assertion ``second_is_candidate`` checks it in every simulation. Without it,
-a BMC at reduced sizes reaches a class that is charged as a second after its
-turn ended and keeps a positive deficit, which the bound below does not
-allow.
+enable, sizes, pairs and the clear are free in every cycle. Only one constraint
+is added, taken from ``hnt_tx_arb``: a class other than the first is offered as
+a second only when it is a candidate itself. The proof assumes it in every
+cycle. The unit's assertion ``second_is_candidate`` checks it in every
+simulation outside reset and clear cycles. Without it, a BMC at reduced sizes
+reaches a class that is charged as a second after its turn ended and keeps a
+positive deficit, which the bound below does not allow.
 
 A class is served in a cycle in which it is chosen, first or second. Its wait
 counts the cycles with enable high in which it is a candidate and not served.
@@ -513,32 +540,38 @@ least 8 cycles, for every class at steps 9 and 10. As a check of the bound
 that needs no invariant, the harness was also run once as a BMC to depth 24
 at reduced sizes (quanta 2, 1, 2 and 1, TLPs of 1 or 2 DWs, ``N`` of 9 for P
 and Cpl and 21 for NP and Msg), and every assertion held. That run is not
-part of ``make formal``. It reads the harness with ``-G QuantumP=2
--G QuantumNp=1 -G QuantumCpl=2 -G QuantumMsg=1 -G MaxTlpDw=2`` on the
-``read_slang`` line, in mode ``bmc`` (116 s of processor time).
+part of ``make formal`` and left no log. It reads the harness with ``-G
+QuantumP=2 -G QuantumNp=1 -G QuantumCpl=2 -G QuantumMsg=1 -G MaxTlpDw=2`` on
+the ``read_slang`` line, in mode ``bmc``.
 
-The simulation assertion ran in the 15 unit tests of ``hnt_tx_arb`` and
-``hnt_tx_arb_drr`` and in ``make test``, and never fired. With its limit cut
-to 8 cycles on a copy, it fired in ``tx_arb_drr_shares_1``, so it is live in
-the simulator.
+The simulation assertion runs in the 15 unit tests of ``hnt_tx_arb`` and
+``hnt_tx_arb_drr`` and in the rest of ``make test``, which all passed in the
+CI run at ``b61ce9a``. With its limit cut to 8 cycles on a copy outside the
+repository, it fired in ``tx_arb_drr_shares_1``, so it is live in the
+simulator. That run left no record.
 
-As a check that the proof can fail, it was run on a copy of the arbiter
-whose round-robin search never chooses Msg as the first TLP. Induction failed
+As a check that the proof can fail, it was run once, outside ``make formal``
+and with no record kept, on a copy of the arbiter whose round-robin search
+never chooses Msg as the first TLP. Induction failed
 on ``idle_not_ahead`` for Msg (the skipped class keeps its quanta and its
 deficit turns positive), and the task ended UNKNOWN, which fails the target.
 The same copy was then run as a BMC at reduced sizes (quanta 2, 1, 2 and 1,
 TLPs of 1 or 2 DWs, where ``N`` is 21 for Msg) with the invariants taken out
-of the harness, and ``chosen_in_time`` for Msg failed at step 22.
+of the harness, and ``chosen_in_time`` for Msg failed.
 
 Results
 -------
 
 Depths count solver steps, one per clock cycle, with reset in step 0. The
-run of ``make formal`` at commit ``f719bfd`` took 6 min 10 s of wall time on 8
-cores, every task side by side, and every task passed. The table's depths and
-results were met again in the CI run on a clean clone of ``cef0611``, whose
-RTL is that of the release, where every task passed in 532 s under a load of
-about 20.
+results are those of ``make formal`` in the CI run on a clean clone at commit
+``b61ce9a``, whose proofs and RTL are those of the present commit. All 30
+tasks passed, and the target took 641 s on 8 cores beside the coverage run.
+The eight files ran side by side, but the tasks of one file ran one after
+another, because sby took its job slots from the CI's make. The solver time
+of a task runs from the start of its engine to its result. The file time is
+the sby summary of the file's last task, wall time with the processor time
+in parentheses. sby counts it, and the 780 s limit, from the start of the
+file, so model building and the earlier tasks of the file count too.
 
 .. list-table::
    :header-rows: 1
@@ -547,99 +580,118 @@ about 20.
      - Task
      - Engine
      - Result
-     - Time (s)
+     - Solver (s)
+     - File (s)
    * - ``hnt_tx_arb``
      - ``stage1`` (posted only)
      - smtbmc bitwuzla, BMC
      - Passes to depth 9
-     - 179
+     - 90
+     - 640 (643)
    * - ``hnt_tx_arb``
      - ``stage2`` (every class)
      - smtbmc bitwuzla, BMC
      - Passes to depth 8
-     - 118
+     - 45
+     - (above)
    * - ``hnt_tx_arb``
      - ``stage3`` (resets and credit updates)
      - smtbmc bitwuzla, BMC
      - Passes to depth 8
-     - 147
+     - 72
+     - (above)
+   * - ``hnt_tx_arb``
+     - ``cover``
+     - smtbmc bitwuzla, cover
+     - Every cover reached
+     - 308
+     - (above)
    * - ``hnt_tx_arb_drr``
      - (one task)
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 2
-     - 19
+     - 12
+     - 13 (10)
    * - ``hnt_tx_arb_drr_progress``
      - ``prove``
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 2
-     - 44
+     - 53
+     - 83 (77)
    * - ``hnt_tx_req``
      - ``bmc``
      - smtbmc bitwuzla, BMC
      - Passes to depth 17
-     - 300
+     - 198
+     - 451 (447)
    * - ``hnt_tx_req``
      - ``order_bmc``
      - smtbmc bitwuzla, BMC
      - Passes to depth 17
-     - 244
+     - 175
+     - (above)
    * - ``hnt_append``
      - ``prove``
      - smtbmc yices, k-induction
      - Proved, induction closes with depth 3 (two steps)
-     - 46
+     - 30
+     - 37 (30)
    * - ``hnt_tag_table``
      - ``prove``
      - smtbmc bitwuzla, k-induction
-     - Proved, induction at depth 4
-     - 294
+     - Proved, induction at depth 4 (closes at two steps)
+     - 42
+     - 552 (580)
+
+The tag table's solver started about 410 s after its file, once the models of
+both its tasks were built. The cover tasks of the other files took 21 s
+(``hnt_tx_arb_drr_progress``), 24 s and 30 s (``hnt_tx_req``), about 1 s
+(``hnt_append``) and 98 s (``hnt_tag_table``) of solver time.
 
 Each cover task reaches all its cover statements, which shows the
-constraints leave the checked behaviour reachable:
+constraints leave the checked behaviour reachable. The arbiter's cover task
+runs with the stage 3 constraints.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover
      - Reached at step
-   * - ``hnt_tx_arb`` ``dropped_then_sent`` (stage 3 constraints)
+   * - ``hnt_tx_arb`` ``pair_chosen``
+     - 4
+   * - ``hnt_tx_arb`` ``dropped_then_sent``
+     - 6
+   * - ``hnt_tx_arb`` ``start_behind_end``
+     - 6
+   * - ``hnt_tx_arb`` ``two_starts``
+     - 6
+   * - ``hnt_tx_arb`` ``pair_ordered``
      - 6
    * - ``hnt_tx_arb`` ``order_checked``
      - 7
    * - ``hnt_tx_arb`` ``read_behind_posted``
      - 7
-   * - ``hnt_tx_arb`` ``start_behind_end``
-     - 7
    * - ``hnt_tx_arb_drr_progress`` ``long_wait_chosen`` (P, Cpl, Msg; NP)
      - 9; 10
    * - ``hnt_tx_req`` ``read_sent``
-     - 7
+     - 8
    * - ``hnt_tx_req`` ``long_write``
-     - 10
+     - 11
+   * - ``hnt_tx_req`` ``msg_ahead_of_whole_write`` (task ``order_cover``)
+     - 7
+   * - ``hnt_tx_req`` ``msg_waited_for_write`` (task ``order_cover``)
+     - 13
    * - ``hnt_append`` ``rollback_then_start``
      - 3
    * - ``hnt_append`` ``payload_written``
      - 4
    * - ``hnt_tag_table`` ``granted_again``
-     - 7
+     - 6
 
-The rows of ``hnt_tx_arb_drr_progress`` come from ``make formal
-FORMAL_PROOFS=hnt_tx_arb_drr_progress`` at commit ``dd678d7``, on a machine
-whose load stood near 50. Both tasks ran side by side, and the target took
-45 s (46 s of processor time for ``prove`` and 16 s for ``cover``). An
-earlier run at ``0a9c8d1`` gave the same results in 57 s. The whole target
-was not run again with this proof added.
-
-The append writer's rows were run again for this table, with
-``sby -f -j 1 formal/hnt_append.sby`` at commit ``4001aaf`` with the
-invariants above, on a machine whose load stood near 50 (26 s of processor
-time for the proof, and both cover statements reached at steps 3 and 4 as
-before). The other rows are those of the earlier full run of the
-target and were not run again. Before the invariants were added, the payload
-check was a BMC to depth 5 and abc pdr had not closed it within several
-minutes. As a check that the proof can fail, the induction was run once on a
+As a check that the append proof can fail, the induction was run once on a
 copy of the writer whose lane-1 position subtracts the lane-0 count, and it
-failed on ``committed_count``.
+failed on ``committed_count``. That run was made outside ``make formal`` and
+left no record.
 
 Closed issue
 ------------
@@ -649,8 +701,8 @@ write in lane 0 and started a completion in lane 1 was held by ``tx_wait_i``
 in the cycle the link went down, and the completion was then sent with the
 credit state cleared. That run was on the arbiter before two starts per
 beat. On the current arbiter, whose output stage drops every start of a beat
-held at link down (specification, DLL transmit), stage 3 passes at
-``f719bfd``. We did not trace which change closed it.
+held at link down (specification, DLL transmit), stage 3 passes in the CI
+run at ``b61ce9a``. We did not trace which change closed it.
 
 Write engine split
 ------------------
@@ -675,14 +727,13 @@ change the unit's behaviour, and we checked that three ways.
   flattened, registers with a reset start from their reset values, taken by
   simulating the reset, and nets are matched by name, with the moved ones
   below ``u_split`` and the fields of the stage B struct named again on the
-  new side. It passed: all 5,738 partitions
-  were proved by SAT, none needed PDR, and every output port was among the
-  matched nets. It took 33 minutes of wall time and 15 of processor time with
-  two jobs, on a machine whose load stood near 50.
+  new side. It passed: every partition was proved by SAT, none needed PDR,
+  and every output port was among the matched nets. The run was made by hand
+  at the time of the split, and its log was not kept.
 * Simulation. The 21 unit tests of ``hnt_tx_req`` and the two of
   ``hnt_msg_err`` were run on the old RTL and testbenches and on the new ones.
-  Every log agrees line for line, with the same TLP counts, figures and
-  message timings.
+  Every log agreed line for line, with the same TLP counts, figures and
+  message timings. These logs were not kept either.
 
 The eqy proof is run from the repository root::
 
@@ -694,19 +745,15 @@ The eqy proof is run from the repository root::
     eqy -j 2 -f formal/hnt_tx_req_split.eqy -d build/split_equiv/eqy
 
 The request unit proofs (``formal/hnt_tx_req.sby``, all four tasks) were run
-before the split and again after it and after the harnesses came to share
-``hnt_tx_req_env_fv``. Both runs passed ``bmc`` and ``order_bmc`` to depth 17
-and reached the same covers at the same steps (``read_sent`` 8,
-``long_write`` 11, ``msg_ahead_of_whole_write`` 9, ``msg_waited_for_write``
-13). Their processor times were alike (252 s and 273 s for ``bmc``, 132 s and
-121 s for ``order_bmc``). The wall times of the second run were about twice as
-long, on a machine whose load had risen from about 24 to about 47.
+before the split and again after it, with the same results and cover steps.
+Those runs left no record. The present results are those of the results
+table.
 
 The split unit has changed since, so that no write TLP is planned behind an
 abort, and the eqy check above compares the old RTL with the split as it was
 then, not with the present RTL. With that change a message can be released a
-cycle or two earlier, and the CI run at ``d5c8e92`` reaches
-``msg_ahead_of_whole_write`` at step 7.
+cycle or two earlier, and in the CI run at ``b61ce9a`` task ``order_cover``
+reaches ``msg_ahead_of_whole_write`` at step 7.
 
 Arbiter split
 -------------
@@ -728,42 +775,30 @@ the proofs, tests and mutants in the table below.
        of the old RTL from synthesis with same-polarity registers
      - ``make rtl-equiv EQUIV_TOP=hnt_tx_arb EQUIV_OLD_F=OLD/rtl/hnt_top_macros.f
        EQUIV_NEW_F=rtl/hnt_top_macros.f``, with the copy at ``OLD``
-     - No answer (exit 2). The 1,800 s wall budget ran out with all 82,047
-       compare points undecided, on a machine whose load stood between 40
-       and 60. Not a pass.
+     - No answer (exit 2). The 1,800 s wall budget ran out with every compare
+       point undecided. Not a pass. The log was not kept.
    * - Fallback with the open tools: both versions read by Yosys with
        ``read_slang``, flattened, memories mapped to registers, asynchronous
        resets made synchronous, and the moved nets renamed to their old names;
        then ``equiv_make`` and ``equiv_struct``, followed by ``equiv_simple
        -seq 2`` in one run and ``equiv_induct -seq 1`` in another
      - One-off script, not kept in the repository
-     - No answer. ``equiv_struct`` merged 26,854 cells and left 74,513
-       unproven. ``equiv_simple`` proved about 15,000 of them in 27 minutes
-       with no failure, and ``equiv_induct`` had not returned after 54
-       minutes (6 GB), when both were stopped. Not a pass.
-   * - Arbiter proofs of ``make formal`` on the split
-     - ``hnt_tx_arb.sby`` (every task) and ``hnt_tx_arb_drr.sby``
-     - Stages 1 to 3 pass to depths 9, 8 and 8, and the DRR contract is
-       proved. The cover task ran out of its 780 s once beside the stages,
-       and passed when run alone (701 s of wall time, 219 s of processor
-       time), with every cover statement reached at the steps of the results
-       table.
+     - No answer. ``equiv_struct`` left most cells unproven, ``equiv_simple``
+       proved part of them with no failure, and ``equiv_induct`` had not
+       returned when both were stopped. Not a pass. The log was not kept.
+   * - Arbiter proofs of ``make formal`` on the present RTL
+     - ``hnt_tx_arb.sby`` (every task) and ``hnt_tx_arb_drr.sby``, CI run at
+       ``b61ce9a``
+     - Stages 1 to 3 pass to depths 9, 8 and 8, the DRR contract is proved,
+       and every cover statement is reached at the steps of the results
+       table. The cover task ended at 640 s of its 780 s (see Gaps).
    * - Simulation
-     - ``tx_arb`` and ``tx_arb_drr`` unit tests, and ``make test``
-     - 15 of 15 unit tests pass with the same figures as before. ``make
-       test``: 162 pass and the 3 known failures fail.
-   * - Arbiter proofs after the waiting-beat count of the queues got its own
-       register
-     - ``hnt_tx_arb.sby`` (every task) and ``hnt_tx_arb_drr.sby``
-     - Every task passes, the cover task within its 780 s
-   * - Arbiter proofs after a waiting completion beat may be withdrawn during
-       a function reset
-     - Tasks ``stage3`` and ``cover`` of ``hnt_tx_arb.sby`` (stages 1 and 2
-       have no function reset, so the change cannot reach them)
-     - Both pass
+     - ``tx_arb`` and ``tx_arb_drr`` unit tests, and ``make test``, CI run
+       at ``b61ce9a``
+     - 15 of 15 unit tests pass. ``make test``: 352 pass and none fails.
    * - Mutants of the arbiter (m26, m27, m35), whose rows follow the moved
        lines
-     - ``dv/mutants/run.sh`` on the arbiter's rows alone
+     - ``make mutants``, CI run at ``b61ce9a``
      - All three killed
 
 Simulation
@@ -817,6 +852,11 @@ Gaps
   completion space are not proved.
 * The producer contract of the completer and message units is checked in
   simulation only.
+* Two cover tasks finish close to their time limit. In the CI run at
+  ``b61ce9a`` the cover task of ``hnt_tx_arb`` ended 640 s after its file
+  started, 140 s short of the 780 s limit, and that of ``hnt_dll_tx_frame``
+  at 629 s. A slower or busier machine may time them out, which fails the
+  target.
 
 Data link layer
 ---------------
@@ -865,22 +905,23 @@ Environment. Every slot field, ``dl_active_i`` and ``link_reset_i`` are free
 in every cycle. The newest whole TLP (``sent_seq_i``) is free with fewer than
 2,048 TLPs unacknowledged, and the newest started TLP is that one or the one
 after it, because at most one TLP is open on the port. The replay unit keeps
-the first bound at 512 or fewer with its ring.
+the first bound below 512 with its ring.
 
 Sizes. The unit has no width parameter, so the proof is at 12-bit sequence
 numbers and eight slots.
 
-Proof. A k-induction of the outputs alone had not closed after 10 minutes
-with bitwuzla or yices, and abc pdr timed out on every output, so each slot
-has a lemma of its own. The lemma of slot ``n`` states that the reference's
-validity, progress and running ACKD_SEQ after slot ``n`` equal the unit's
-``valid`` and ``advances`` flags and the number of its last valid slot up to
-``n``. It also states that this number lies in the window at or beyond every
-in-window slot up to ``n``, that progress so far means ACKD_SEQ moved, and
-that the replay counts agree. Task ``slotN`` proves the lemma of slot ``N``
-with the lemmas of the lower slots assumed, and task ``prove`` proves the
-outputs with all eight assumed. No lemma assumes itself or a higher slot, so
-together the tasks prove the outputs for every reachable state.
+Proof. In trial runs outside ``make formal``, which left no record, a
+k-induction of the outputs alone did not close with bitwuzla or yices, and abc
+pdr timed out on every output, so each slot has a lemma of its own. The lemma
+of slot ``n`` states that the reference's validity, progress and running
+ACKD_SEQ after slot ``n`` equal the unit's ``valid`` and ``advances`` flags and
+the number of its last valid slot up to ``n``. It also states that this number
+lies in the window at or beyond every in-window slot up to ``n``, that progress
+so far means ACKD_SEQ moved, and that the replay counts agree. Task ``slotN``
+proves the lemma of slot ``N`` with the lemmas of the lower slots assumed, and
+task ``prove`` proves the outputs with all eight assumed. No lemma assumes
+itself or a higher slot, so together the tasks prove the outputs for every
+reachable state.
 
 The reference takes the slots from the unit's ACKD_SEQ, not from its own
 register. ``ackd_seq_equal`` holds the two equal in every cycle, so the
@@ -893,17 +934,17 @@ Transmit framer
 ~~~~~~~~~~~~~~~
 
 ``hnt_dll_tx_frame_fv`` follows one data bit from the TL port to the lane
-output. A beat number (the count of beats taken in DL_Up since the link
-reset, saturating at 31) and a DW position (0 to 15) are given in the first
-cycle and held. Bit 0 of every DW is free data and the other 31 bits are tied to zero
-(the ``Bit`` parameter selects another bit), except Fmt, TD and Length in DW 0
-of each lane, which are free too, so every start has a length of its own. The
-framer reads data only for the length and credits of a start, and only the
-ring room properties check the length. When the watched
-beat is taken, the harness records the bit and the lane's framing together
-with the lane's index in the stream that the specification calls for: every
-lane of a TLP taken in DL_Up gives one lane, and a TLP that ends at DW 7 gets
-one more for its LCRC.
+output. A beat number (the count of beats taken in DL_Up since the link reset,
+saturating at 31) and a DW position (0 to 15) are given in the first cycle and
+held. Bit 0 of every DW is free data and the other 31 bits are tied to zero
+(the ``Bit`` parameter selects another bit), except the two low Fmt bits, TD
+and Length in DW 0 of each lane, which are free too, so every start has a
+length of its own. The framer reads data only for the length and credits of a
+start, and only the ring room properties check the length. When the watched
+beat is taken, the harness records the bit and the lane's framing together with
+the lane's index in the stream that the specification calls for: every lane of
+a TLP taken in DL_Up gives one lane, and a TLP that ends at DW 7 gets one more
+for its LCRC.
 
 .. list-table::
    :header-rows: 1
@@ -972,21 +1013,18 @@ the header fields free to depth 10. Task ``seq`` proves
 lane checks left out (``LanesOn`` 0) and the header fields free, so the step
 from 4,095 to 0 is covered too. The cover task, with the header fields tied
 to zero as in ``bmc`` (free fields did not reach ``watched_after_reset`` in
-780 s), reaches ``watched_after_reset`` at step 13 and ``room_filled``
-(two cycles of starts that claim the room exactly), ``lane1_start_out`` and
-``crc_lane_out`` at step 7 and ``watched_out`` at step 8.
+780 s in a trial run that left no record), reaches ``watched_after_reset``
+at step 13 and ``room_filled`` (two cycles of starts that claim the room
+exactly), ``lane1_start_out`` and ``crc_lane_out`` at step 7 and
+``watched_out`` at step 8.
 
 DLL results
 ~~~~~~~~~~~
 
 Depths count solver steps, one per clock cycle, with reset in step 0. The
-Ack and Nak rows are those of ``hnt_dll_replay_acknak.sby`` at commit
-``52849cb``, run with the command of ``make formal`` but three jobs instead of
-four, on a machine whose load stood near 40. The framer rows are those of
-``hnt_dll_tx_frame.sby`` at commit ``d5c8e92``, run alone with four jobs at a
-load near 5. Times are wall time, with the processor time in parentheses.
-sby reports processor time for a whole file only, so a row for several tasks
-gives the file's total.
+rows are those of ``make formal`` in the CI run at ``b61ce9a``, with times
+counted as in the TL results above. The tasks of each file ran one after
+another.
 
 .. list-table::
    :header-rows: 1
@@ -995,43 +1033,54 @@ gives the file's total.
      - Task
      - Engine
      - Result
-     - Time (s)
+     - Solver (s)
+     - File (s)
    * - ``hnt_dll_replay_acknak``
      - ``slot0`` to ``slot7`` (slot lemmas)
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 2
-     - 152 for the file's ten tasks (183)
+     - 228 in all, 84 the longest (``slot7``)
+     - 254 (245)
    * - ``hnt_dll_replay_acknak``
      - ``prove`` (outputs)
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 2
-     - (in the row above)
+     - 4
+     - (above)
+   * - ``hnt_dll_replay_acknak``
+     - ``cover``
+     - smtbmc bitwuzla, cover
+     - Every cover reached
+     - 2
+     - (above)
    * - ``hnt_dll_tx_frame``
      - ``bmc`` (lanes and start numbers, one-lane TLPs)
      - smtbmc bitwuzla, BMC
      - Passes to depth 14
-     - 277
+     - 510
+     - 629 (625)
    * - ``hnt_dll_tx_frame``
      - ``room`` (every property, free TLP lengths)
      - smtbmc bitwuzla, BMC
      - Passes to depth 10
-     - 58
+     - 78
+     - (above)
    * - ``hnt_dll_tx_frame``
      - ``seq`` (start numbers)
      - smtbmc bitwuzla, k-induction
      - Proved, induction at depth 3
-     - 3
+     - 1
+     - (above)
    * - ``hnt_dll_tx_frame``
      - ``cover``
      - smtbmc bitwuzla, cover
      - Every cover reached
-     - 23, and 277 for the file's four tasks (362)
-
-The longest Ack and Nak task, ``slot7``, took 49 s of wall time (47 s of
-processor time) when run alone at a load near 30.
+     - 26
+     - (above)
 
 Planted faults. Each fault was applied to a copy of the unit outside the
-repository, and the copy was run through the same harness and tasks.
+repository, and the copy was run through the same harness and tasks. These
+runs were made outside ``make formal`` and left no record.
 
 .. list-table::
    :header-rows: 1
@@ -1044,14 +1093,14 @@ repository, and the copy was run through the same harness and tasks.
        UNKNOWN, which fails the target. ``prove`` and ``cover`` pass, since
        they assume the lemmas. With the lemmas not assumed (``-G
        Lemmas=0``) a BMC of the outputs fails ``nak_equal`` and
-       ``nak_counted_equal`` at step 2.
+       ``nak_counted_equal``.
    * - ``hnt_dll_tx_frame``: lane 1 of the output reads the same FIFO entry
        as lane 0
-     - ``bmc`` fails ``watched_framing`` at step 6.
+     - ``bmc`` fails ``watched_framing``.
    * - ``hnt_dll_tx_frame``: a second start in one beat gets the number of
        the first
      - ``seq`` fails ``sequence_in_order`` and ``next_seq_kept`` in the
-       induction (UNKNOWN), and ``bmc`` fails both at step 6.
+       induction (UNKNOWN), and ``bmc`` fails both.
 
 DLL simulation
 ~~~~~~~~~~~~~~
@@ -1076,13 +1125,15 @@ sections, except the lane tracking:
        every lane with its expected queue, and ``fifo_no_overflow`` and
        ``fifo_pointers`` check the FIFO counts.
 
-The 20 unit tests of ``hnt_dll_replay`` and the 4 of ``hnt_dll_tx_frame``
-pass with these assertions. On the planted copies above they fire. For the
-slot fault, ``slots_in_order`` and ``error_in_order`` fire in
-``replay_random_3`` and ``replay_recovery_random``, and ``error_in_order``
-alone in ``replay_skip_1`` and ``replay_skip_2``. The other 16 replay tests
-pass on that copy. For the start number fault, both start number assertions
-fire in ``tx_frame_random_2``, the one test run on that copy.
+The 27 unit tests of ``hnt_dll_replay`` and the 4 of ``hnt_dll_tx_frame``
+pass with these assertions in the CI run at ``b61ce9a``. On the planted
+copies above they fired, in simulation runs that left no record. The slot
+fault was run against the 20 replay tests of that time. ``slots_in_order``
+and ``error_in_order`` fired in ``replay_random_3`` and
+``replay_recovery_random``, ``error_in_order`` alone in ``replay_skip_1`` and
+``replay_skip_2``, and the other 16 passed on that copy. For the start number
+fault, both start number assertions fired in ``tx_frame_random_2``, the one
+test run on that copy.
 
 DLL gaps
 ~~~~~~~~
