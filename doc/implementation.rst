@@ -4,10 +4,11 @@ Implementation
 Huntite-TL and Huntite-DLL are implemented in ASAP7 at 425 MHz (2,353 ps)
 with one clock, ``clk``. The whole of ``hnt_top`` is close to 490,000 cells
 and 50 macros, and the whole of ``hnt_dll_top`` about 173,000 cells and 2
-macros. Both are far past the 40,000 cells up to which a block is laid out
-whole, so we synthesize and time each top whole, and lay out every unit of
-both blocks on its own: the eight units of ``hnt_top`` and the nine unit
-instances of ``hnt_dll_top``.
+macros. The requirements (Verification and sign-off) let a block of more than
+40,000 cells be laid out at reduced sizes or unit by unit, and both blocks
+are far larger, so we synthesize and time each top whole, and lay out every
+unit of both blocks on its own: the eight units of ``hnt_top`` and the nine
+unit instances of ``hnt_dll_top``.
 
 Flow
 ----
@@ -32,8 +33,9 @@ Three make targets run outside CI.
 
 Every unit is laid out from one flow configuration, ``syn/layout/config.mk``,
 and one constraint file, ``syn/hnt_top.sdc``, the same that ``make synth``
-reads. The make fragment sets only the unit's name and its netlist. The tools
-behind each step are listed in ``tools/README.rst``.
+reads. Besides that configuration, the make fragment passes the flow only
+the unit's name, its netlist, its work folder and the number of cores. The
+tools behind each step are listed in ``tools/README.rst``.
 
 The units of ``hnt_top`` are read from its macro file list. ``hnt_dll_top``
 holds two instances of ``hnt_dll_lcrc``, one per direction with its own
@@ -100,8 +102,9 @@ Reset timing of the tops
 
 Synthesis times recovery but not removal, because it times no hold, and it
 takes the synchronized reset as if the layout had already buffered its net.
-``make synth`` and ``make synth-dll`` therefore pass the netlist to the
-router's timer with the same libraries (``syn/reset_checks.tcl``), which
+``make synth-tl`` and ``make synth-dll`` (both run by ``make synth``)
+therefore pass the netlist to the router's timer with the same libraries
+(``syn/reset_checks.tcl``), which
 
 - lists every flip-flop whose asynchronous reset or set pin ``rst_n``
   reaches, and whether only buffers and inverters lie on the way, and
@@ -110,18 +113,18 @@ router's timer with the same libraries (``syn/reset_checks.tcl``), which
   asynchronous pin in use of a flip-flop outside the units and the
   synchronizer, with an ideal clock.
 
-The buffering is needed because one inverter drives the whole synchronized
-reset of ``hnt_top`` (17,965 pins), and without a tree recovery misses by
-more than 3 ns. ``syn/timing_report.py`` prints both results in sections of
-their own. It fails if a report is missing, empty or without its closing
-line, or holds a line it does not understand or a second line for the same
-figure, unless the summary names one of the two tops and gives ``clk`` a
-period of 2,353 ps, unless ``rst_n`` reaches exactly the two flip-flops of
-``u_rst_sync`` through buffers alone, if a pin in use has no recovery or no
-removal check or one that starts at ``rst_n``, or if a slack is negative
-(``-0.0`` included). It also fails if no path was timed, and with
-``--require-met``, as ``make synth`` calls it, if any endpoint misses the
-clock.
+The buffering is needed because in the netlist of b178fe8 one buffer drives
+the whole synchronized reset of ``hnt_top`` (17,973 asynchronous reset and
+set pins). ``syn/timing_report.py`` prints both results in sections of their
+own. It fails if a report is missing, empty or without its closing line, or
+holds a line it does not understand, or if the summary or a reset report
+holds a second line for the same figure, unless the summary names one of the
+two tops and gives ``clk`` a period of 2,353 ps, unless ``rst_n`` reaches
+exactly the two flip-flops of ``u_rst_sync`` through buffers alone, if a pin
+in use has no recovery or no removal check or one that starts at ``rst_n``,
+or if a slack is negative (``-0.0`` included). It also fails if no path was
+timed, and with ``--require-met``, as ``make synth`` calls it, if any
+endpoint misses the clock.
 
 Recovery and removal are timed as follows.
 
@@ -155,25 +158,27 @@ and 30% of the period after the clock edge.
 Corners and macros
 ~~~~~~~~~~~~~~~~~~
 
-Every step of the flow times setup and hold at two corners, the slow one
-(``WC``, SS, 0.63 V, 100 C) and the fast one (``BC``, FF, 0.77 V, 25 C). The
-macros (``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeregfile_64x64``,
+The layout times setup and hold at two corners, the slow one (``WC``, SS,
+0.63 V, 100 C) and the fast one (``BC``, FF, 0.77 V, 25 C). Synthesis and the
+reset checks of the tops use the slow corner only. The macros
+(``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeregfile_64x64``,
 ``fakeregfile_128x64``) come with one Liberty view, which serves at both
-corners. ``fakeram7_256x256`` holds the replay buffer of ``hnt_dll_replay``. They are placed by the flow's macro placer with a halo of 2 um.
+corners. ``fakeram7_256x256`` holds the replay buffer of ``hnt_dll_replay``.
+They are placed by the flow's macro placer with a halo of 2 um.
 
 ``hnt_tag_cpl`` is the one unit with its own floorplan settings, kept in the
 same configuration under its name. Its core is sized for 30% utilization
-instead of 40%, and its macros get the platform's halo of 10 um. At 40% and
-2 um the router left 725 violations. Of these, 686 were on M4, the layer of
-the macros' pins, and 686 involved a macro or a power net.
+instead of 40%, and its macros get the platform's halo of 10 um. At 38af4dc,
+when the unit had 34 macros, 40% and a 2 um halo left router violations,
+most of them on M4, the layer of the macros' pins.
 
 Pins
 ~~~~
 
-Several units are small behind wide ports (``hnt_msg_err`` has 2,560 pins on
-about 430 um2 of cells). Pins take every track of M4 and M6 on the horizontal
-edges and of M5 and M7 on the vertical ones, so the die does not have to grow
-for them.
+Several units are small behind wide ports (``hnt_msg_err`` has 2,563 pins on
+about 425 um2 of cells). Pins take every track of M4 and M6 on the left and
+right edges and of M5 and M7 on the top and bottom ones, so the die does not
+have to grow for them.
 
 Goals and reports
 ~~~~~~~~~~~~~~~~~
@@ -190,8 +195,9 @@ check.
 
 ``syn/layout/read_reports.py`` fails a unit, and ``make pnr`` with it,
 
-- if a report is missing or empty, or holds a line it does not understand,
-  or holds a second line for a figure or an equivalence check,
+- if a report is missing or empty or holds a line it does not understand,
+  or if the sign-off, area, time or equivalence report holds a second line
+  for a figure or a check,
 - unless ``clk`` is the one clock and its period is 2,353 ps,
 - if a corner and side has no timed path, if a slack is negative, or if an
   endpoint is marked violated, whatever its rounded slack,
@@ -219,16 +225,13 @@ so with two jobs the longest, ``hnt_tag_cpl``, should come first:
 
 The call then takes ``PNR_JOBS`` times ``PNR_CORES`` cores. A unit that
 fails does not stop the others. The summary then reads the reports of every
-unit, and the call fails unless every unit meets every goal. At 8f5861b,
-``hnt_cfg_ctl`` and ``hnt_msg_err`` run at once with two cores each took
-337 s in all (272 s and 336 s), and both gave the slacks of their rows
-below to the last digit. Each unit works in ``build/pnr/UNIT`` with the
-flow's own ``logs``, ``reports``, ``results`` and ``objects`` folders, the
-unit's synthesis in ``synth`` and the equivalence jobs in ``eq``. The flow
-copies the unit's netlist as its synthesis result, so a later call of the
-flow's make on the same folder redoes every stage unless it is given
-``-o`` with the full paths of ``results/asap7/UNIT/base/1_2_yosys.v`` and
-``1_2_yosys.sdc``.
+unit, and the call fails unless every unit meets every goal. Each unit works
+in ``build/pnr/UNIT`` with the flow's own ``logs``, ``reports``, ``results``
+and ``objects`` folders, the unit's synthesis in ``synth`` and the
+equivalence jobs in ``eq``. The flow copies the unit's netlist as its
+synthesis result, so a later call of the flow's make on the same folder
+redoes every stage unless it is given ``-o`` with the full paths of
+``results/asap7/UNIT/base/1_2_yosys.v`` and ``1_2_yosys.sdc``.
 
 Results
 -------
@@ -239,13 +242,15 @@ Layout of each unit
 All 17 units of both blocks were laid out by a plain ``make pnr`` in a
 clean clone at commit 2c0372b, one unit after another with four cores each.
 The call exited with 0 after 3,344 s, and every unit meets every goal. The
-machine also ran a synthesis of both tops and the gate-level tests during
+machine also ran two syntheses of both tops and the gate-level tests during
 the first half of the call. The commits after 2c0372b change only the report
-readers, the last lines of the synthesis summary and of the reset reports,
-and documents, so no layout was run again after them. The reader of b178fe8
-read the same unit folders again, passed them and gave the same figures. Slacks are in picoseconds after routing,
-with parasitics extracted from the routed wires. Cells are those of the
-unit's synthesis, and area is that of every cell but fillers after layout.
+readers, the end line of the synthesis summary, the number of decimals of the
+slacks in the reset reports, and documents, so no layout was run again after
+them. The readers at 1f5e746 read the same unit folders and synthesis reports
+again, passed them and gave the same figures. Slacks are in picoseconds after
+routing, with parasitics extracted from the routed wires. Cells are those of
+the unit's synthesis, and area is that of every cell but fillers after
+layout.
 The summary of ``make pnr`` also gives power at both corners, the flow's
 estimate at its default activity.
 
@@ -474,48 +479,23 @@ wiring check). In every unit each asynchronous pin in use has a recovery
 and a removal check (14,201 pins in ``hnt_tag_cpl``). The tightest figures
 are the slow-corner setup slack of ``hnt_tag_cpl`` (+54.4 ps) and of
 ``hnt_dll_replay`` (+139.3 ps) and the fast-corner hold slack of
-``hnt_rx_fc`` (+6.2 ps). The units of Huntite-TL gave the cell counts and
-slacks of their layouts at 1f207ca, whose RTL and settings are the same, but
-for the WC setup slack of ``hnt_cfg_ctl`` (+870.5 ps then), which the
-sign-off report now gives with more digits before it is rounded. No unit of
-Huntite-DLL needed layout settings of its own, not even ``hnt_dll_replay``
-with its two ``fakeram7_256x256`` macros.
+``hnt_rx_fc`` (+6.2 ps). No unit of Huntite-DLL needed layout settings of
+its own, not even ``hnt_dll_replay`` with its two ``fakeram7_256x256``
+macros.
 
 Layout settings of ``hnt_tag_cpl``
 """"""""""""""""""""""""""""""""""
 
 The unit's settings (a core of 30%, a placement density of 0.45 and a macro
-halo of 10 um) come from these runs on the RTL of the release. The other
-units use 40%, 0.60 and 2 um.
+halo of 10 um) replace the 40%, 0.60 and 2 um of the other units. With a
+placement density of 0.60, the router left violations on M4 both with a core
+of 30% (3efb8bd, shorts beside the power straps) and with one of 24%
+(f45ced3). The lower density at b1d9d1f left none.
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``hnt_tag_cpl`` settings
-     - Commit
-     - Router violations
-     - WC setup (ps)
-     - BC hold (ps)
-   * - core at 30%, placement density 0.60
-     - 3efb8bd
-     - 291 (M4, shorts beside the power straps)
-     - not reported (the extraction refused the layout)
-     - not reported
-   * - core at 24%, placement density 0.60
-     - f45ced3
-     - 369 (all on M4)
-     - +40.0
-     - +4.3
-   * - core at 30%, placement density 0.45
-     - b1d9d1f
-     - 0
-     - -15.9 (2 endpoints, ``u_check.lane_q`` from ``seg_i``)
-     - +6.3
-
-With the last settings the router left 6 violations on M4 at dbcfe2d, at two
-signal pins of a macro and the power straps beside them, and none at 95e9af1
-or 1f207ca on nearly the same netlist. The macro pins of this unit still sit
-close to what the router can close beside the power straps.
+With these settings the router still left violations on M4 at dbcfe2d, at two
+signal pins of a macro and the power straps beside them, and none at 95e9af1,
+1f207ca or 2c0372b. The macro pins of this unit sit close to what the router
+can close beside the power straps.
 
 Checking that a row still holds
 """""""""""""""""""""""""""""""
@@ -572,14 +552,15 @@ list, but only the unit's hierarchy enters its netlist).
      - the files of ``rtl/dll/hnt_dll_rx_check.f`` and
        ``rtl/dll/hnt_dll_pkg.sv``
 
-The flow's settings are ``syn/hnt_top.sdc``, ``syn/layout/``, and the
-synthesis and layout make fragments and script in ``tools/`` (``synth.mk``,
-``synth.tcl``, ``pnr.mk``, ``router``). The command below, run in a clone,
-lists the files that changed after the rows were measured:
+The flow's settings are ``syn/hnt_top.sdc``, ``syn/layout/``, the top
+``Makefile`` (which sets the units' file lists), and the make fragments and
+script in ``tools/`` (``tools.mk``, ``synth.mk``, ``synth.tcl``, ``pnr.mk``,
+``router``). The command below, run in a clone, lists the files that changed
+after the rows were measured:
 
 .. code-block:: sh
 
-   git diff --stat 2c0372b HEAD -- rtl syn tools/synth.mk tools/synth.tcl tools/pnr.mk tools/router
+   git diff --stat 2c0372b HEAD -- rtl syn Makefile tools/tools.mk tools/synth.mk tools/synth.tcl tools/pnr.mk tools/router
 
 A change to ``rtl/hnt_pkg.sv`` touches every row of Huntite-TL, one to
 ``rtl/dll/hnt_dll_pkg.sv`` every row of Huntite-DLL, and one to the flow's
@@ -601,13 +582,13 @@ Both tops are built for speed. At a given clock a balanced build trades for
 area all the time that its own estimate of the layout leaves, and that
 estimate counts the buffers that the layout will add to nets of tens to
 hundreds of loads. The netlist as written then has no margin for those nets,
-and until 5788c74 it missed the clock by 15 to 770 ps at every commit
-(table below) while the estimate was met. A build for speed does not stop at
-the clock, so the same RTL meets it as written with room to spare. The
-estimate then gives the period that the layout could reach, and the report
-prints it in place of the estimate's slack. Units laid out on their own keep
-the balanced build, because the layout buffers their nets before any timing
-counts.
+and the balanced builds of ``hnt_top`` up to and including 5788c74 missed the
+clock, while the estimate was met wherever it was recorded. A build for speed
+does not stop at the clock, so the same RTL meets it as written with room to
+spare. The estimate then gives the period that the layout could reach, and
+the report prints it in place of the estimate's slack. Units laid out on
+their own keep the balanced build, because the layout buffers their nets
+before any timing counts.
 
 .. list-table::
    :header-rows: 1
@@ -638,138 +619,10 @@ counts.
      - 2
 
 ``make synth`` exited with 0 at b178fe8, after 347 s on 8 cores that also
-ran layouts and gate-level tests (208 s for the same RTL at 77491dd). The
-worst path of ``hnt_top`` still runs from ``u_completer.u_form.dw_ptr_q`` to
-``split_q`` (24 levels, fan-out up to 37), now with +561.6 ps. The worst path
-of ``hnt_dll_top`` runs from ``rst_n``, which gates ``err_event``, to that
-output port. The balanced build of the same RTL at 5788c74 gave 482,927
-cells and 102,590.2 um2 for ``hnt_top``, so the build for speed costs 1.1% of
-the area.
-
-Earlier balanced builds of ``hnt_top``, in the table below, show how far the
-figure moved. The estimate after repair is the worst slack that synthesis
-expected once the layout had buffered and sized the netlist.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Commit
-     - Worst slack (ps)
-     - Total negative slack (ps)
-     - Failing endpoints
-     - Cells
-     - Macros
-     - Failing units
-     - Estimate after repair (ps)
-   * - dcaf6e5
-     - -199.9
-     - -8,258.2
-     - 124
-     - 357,434
-     - 58
-     - ``u_rx_fc``, ``u_tx_req``, ``u_tx_arb``
-     - not recorded
-   * - 38af4dc
-     - -309.3
-     - -41,754.0
-     - 554
-     - 389,250
-     - 66
-     - ``u_tx_arb``, ``u_completer``, ``u_tag_cpl``, ``u_tx_req``
-     - +9.1
-   * - 1d3d3a3
-     - -338.0
-     - -34,220.4
-     - 567
-     - 474,777
-     - 50
-     - ``u_rx_fc``, ``u_tag_cpl``, ``u_tx_arb``
-     - not recorded
-   * - f719bfd
-     - -256.3
-     - -8,077.4
-     - 94
-     - 482,833
-     - 50
-     - ``u_tx_arb``, ``u_rx_fc``
-     - not recorded
-   * - 30f8855
-     - -256.3
-     - -8,077.4
-     - 94
-     - 482,833
-     - 50
-     - ``u_tx_arb``, ``u_rx_fc``
-     - not recorded
-   * - f832a6b
-     - -15.0
-     - -21.7
-     - 2
-     - 482,193
-     - 50
-     - ``u_tag_cpl``
-     - +1.2
-   * - 2b2ef59
-     - -297.8
-     - -3,267.3
-     - 42
-     - 481,917
-     - 50
-     - ``u_completer``, ``u_tx_arb``
-     - +5.9
-   * - dbcfe2d
-     - -769.8
-     - -26,747.4
-     - 101
-     - 483,391
-     - 50
-     - ``u_completer``, ``u_tag_cpl``, ``u_tx_arb``
-     - +45.6
-   * - 95e9af1
-     - -124.7
-     - -600.5
-     - 10
-     - 486,409
-     - 50
-     - ``u_tx_arb``
-     - +15.6
-   * - 3e91ed9
-     - -266.0
-     - -235,813.3
-     - 1,953
-     - 485,745
-     - 50
-     - ``u_completer``, ``u_tx_arb``, ``u_tag_cpl``
-     - +7.5
-   * - 1f207ca
-     - -125.8
-     - -538.4
-     - 11
-     - 482,927
-     - 50
-     - ``u_completer``, ``u_tx_arb``, ``u_tag_cpl``
-     - +9.5
-
-The target was missed at 1f207ca, and at 5788c74 with the same figures,
-and ``make synth`` exited with an error for these endpoints alone, since its
-reset checks passed. The worst path
-runs from ``u_completer.u_form.dw_ptr_q[0]`` to
-``u_completer.u_form.split_q[2]`` (-125.8 ps, 28 levels, fan-out up to 41),
-and five bits of ``split_q`` fail. In ``u_tx_arb`` paths from
-``u_credit.data_avail_q`` fail at two bits of the completion queue's paired
-data (-28.3 ps) and three of the posted queue's (-19.6 ps). In ``u_tag_cpl``
-one bit of the bank write data fails from ``u_store.take_q`` (-9.4 ps).
-
-The row of 2b2ef59 is the run of a tree equal to that commit but for
-whitespace and one comment in ``rtl/``. At 3e91ed9 only the reset constraints
-of the tops differ from 95e9af1, and that tree with the constraint file of
-b4fa801 gives the figures of 95e9af1 exactly.
-
-The figures of the balanced builds moved far between builds of nearly the
-same RTL or constraints. The estimate was met at every commit from f832a6b
-on, while the worst slack before buffering ranged from -15.0 to -769.8 ps.
-The worst path at 1f207ca carries one of the nets left to the layout, an
-inverter in ``u_completer`` that drives 41 loads with 711 ps of delay.
+ran layouts and gate-level tests. The worst path of ``hnt_top`` runs from
+``u_completer.u_form.dw_ptr_q`` to ``split_q`` (24 levels, fan-out up to 37)
+with +561.6 ps. The worst path of ``hnt_dll_top`` runs from ``rst_n``, which
+gates ``err_event``, to that output port.
 
 Reset checks of the tops
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -813,11 +666,6 @@ skips, the two of the credit stage that hold strobes taken during reset among
 them. ``hnt_dll_top`` has no flip-flop outside its units and the
 synchronizer.
 
-At 3e91ed9, a separate run of the same steps on the netlist of that commit,
-not part of the check, timed all 17,967 reset pins of ``hnt_top`` in use
-outside the synchronizer, those of the units included, and found no negative
-slack. That run was not repeated later.
-
 What was not run
 ----------------
 
@@ -844,6 +692,10 @@ The readers of the reports have limits of their own.
   with no flip-flop of its own, which ``hnt_dll_top`` is.
 - Of ``paths.rpt`` only the first path is checked against the worst slack,
   so a report cut after a whole path still reads.
+- A repeated line in a list of endpoints is refused only when the endpoint
+  fails with a slack other than zero, because the failing slacks must add up
+  to the total negative slack. Of a power report the last total line is
+  taken.
 - The route log is read up to the router's last violation count and the end
   of detailed routing, so a log cut after that still reads.
 - The walk from ``rst_n`` in ``reset_port.rpt`` stops at asynchronous pins,
@@ -876,7 +728,9 @@ list in the same form.
   ``gate_random_mixed_s11`` run the top-level tests of the same names and
   seeds on the netlist, from a random two-state start drawn from the seed.
 - ``gate_random_short_s11`` runs ``random_mixed`` with seed 11 cut from 300
-  random steps to 40, which is 2,914 cycles at 30f8855 instead of 22,092.
+  random steps to 40, which is 2,915 cycles on the netlist (below) instead
+  of the 22,339 that ``random_mixed_s11`` takes in ``make test`` (CI run at
+  b61ce9a).
   The 40 steps end with the test's first random change of the configuration
   (every 40th step), and the reference model checks 1,242 transactions where
   the test asks for at least 200. The testbench sets the number of steps
@@ -886,9 +740,8 @@ list in the same form.
   checks included, is unchanged. The script stops if the call it replaces is
   not found exactly once.
 
-The copy with 300 steps was run in the simulator on the RTL at 30f8855 with
-seed 11, and gave the same cycle count (22,092) and the same counts of
-checked transactions (8,730) as ``random_mixed_s11`` from the top-level list.
+The copy with 300 steps has not been run against ``random_mixed_s11`` on the
+present RTL.
 
 Results at b178fe8
 ~~~~~~~~~~~~~~~~~~
@@ -896,11 +749,11 @@ Results at b178fe8
 Measured by ``make gatesim GATE_JOBS=2`` with a list that holds every test
 of ``syn/gate/tests.txt`` but ``gate_random_mixed_s11``, on the netlist of
 ``make synth`` built for speed (489,663 cells). The tests ran on the
-netlist of an earlier ``make synth`` run of the same RTL and constraints,
-and ``make synth`` at b178fe8 wrote the same file byte for byte. The
-machine also ran the
-layouts of ``make pnr`` and a synthesis at the same time. The call exited
-with 0 after 1,176 s.
+netlist of an earlier ``make synth`` run, from a tree whose reports have the
+form of 2c0372b. The RTL, constraints, testbench and gate-level scripts are
+the same at 2c0372b and b178fe8, and ``make synth`` at b178fe8 wrote the
+same netlist byte for byte. The machine also ran the layouts of ``make pnr``
+and a synthesis at the same time. The call exited with 0 after 1,176 s.
 
 .. list-table::
    :header-rows: 1
@@ -930,16 +783,18 @@ with 0 after 1,176 s.
      - pass
      - 833
 
-``gate_random_short_s11`` checked 1,242 transactions and took 2,915 cycles,
-as on the balanced netlists of 95e9af1 and 1f207ca, and its change of
-configuration was acknowledged in the same cycle (2,552).
-``gate_random_mixed_s11`` was not run on this netlist. On the balanced
-netlist of 1f207ca it ran at about 0.4 s per cycle, start-up included, so
-its 22,092 cycles (at 30f8855) need well over the hour that each gate-level
-test is given, and it ended there at its time-out. It stays in the list as a
-known failure (``dv/known_failures.txt``), and ``make gatesim`` exits 0 with
-it listed.
+``gate_random_short_s11`` checked 1,242 transactions, and its change of
+configuration was acknowledged in cycle 2,552.
+``gate_random_mixed_s11`` was not run on this netlist. At the pace of
+``gate_random_short_s11`` (833 s for 2,915 cycles, start-up included), the
+22,339 cycles of ``random_mixed_s11`` need well over the hour that each
+gate-level test is given. It
+stays in the list as a known failure (``dv/known_failures.txt``), and a test
+of that list that fails does not make ``make gatesim`` fail. The reason given
+in that list (about one second per cycle, 22,092 cycles at 30f8855) no
+longer matches these figures.
 
-The reset check was also run on a copy of the RTL whose configuration state
-machine had lost its reset value, and failed there with unknown control
-outputs in 10 of its 40 cycles, so the check can fail.
+In a run recorded at 0fb4bd7, the reset check was applied to a copy of the
+RTL whose configuration state machine had lost its reset value, and it
+failed there with unknown control outputs, so the check can fail. That run
+has not been repeated with the present bench.
