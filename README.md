@@ -305,6 +305,9 @@ lists none at present).
   against its 780 s limit, in the CI run at `b61ce9a` with the other proofs
   and coverage running beside it. On a slower or busier machine it could
   reach the limit, which fails `make formal`.
+- The receive buffers assert that the parser sets `store` on every posted
+  TLP with data only for a TLP that starts in segment 0. Their credit
+  checks cover both segments.
 - The completion log's write buffer is argued to hold at most 11 of its 16
   lines, and an assertion checks that it never overflows. The Murphi model
   of the bank rule runs at three banks of two lines, and the rule's closed
@@ -359,11 +362,12 @@ lists none at present).
   solver jobs, so a change that broke that row could end at the 1,800 s
   proof limit as a proof error rather than as a survivor (the run fails
   either way).
-- The replay unit departs from the modelled pipeline in two points: it reads
-  lanes in ring order rather than record by record, and a restart takes
-  effect once the TLP open on the port has been sent rather than read. The
-  pipeline model was not run again with them. They rest on the unit and
-  top-level tests.
+- The replay unit departs from the modelled pipeline in five points, among
+  them that it reads lanes in ring order rather than record by record, and
+  that a restart takes effect once the TLP open on the port has been sent
+  rather than read (`doc/dll_architecture.rst`, Relation to the pipeline
+  model). The pipeline model was not changed to match them. They rest on the
+  unit and top-level tests.
 - A `replay_limit` shorter than a replay of a full buffer (about 256 cycles)
   lets REPLAY_TIMER expire again during every replay. The specification
   asks for at least 64.
@@ -378,8 +382,7 @@ lists none at present).
 - The 2,048-TLP window cannot be reached, because every TLP takes at least
   one of the replay buffer's 512 lanes. The rule is kept and no test covers
   it (`dll_window_2048` checks the buffer limit instead).
-- The Murphi message model sends TLPs one way only (two ways did not finish
-  in five minutes), and does not separate the duplicate boundary at exactly
+- The Murphi message model sends TLPs one way only, and does not separate the duplicate boundary at exactly
   half the sequence space (the directed test `dll_c1_dup_under_nak_scheduled`
   sends the oldest of 2,048 unacknowledged TLPs again). The pipeline
   model cuts TLPs to 1 or 6 lanes and leaves out DLLPs in the output beat.
@@ -398,5 +401,12 @@ lists none at present).
   does not inject link faults during the feature exchange.
 - The loop test runs one DMA read and one BAR read through Huntite-TL on
   Huntite-DLL with no faults on the link.
+- The type parameter `cfg_t` is assigned to `hnt_dll_cfg_t` by bit position,
+  and no check at elaboration compares the two types, so a replacement with
+  other fields or another order is misread without a message. The interface
+  specification requires the same 69-bit layout.
+- The comment on `initfc_limit` in `hnt_dll_pkg` names only the InitFC
+  DLLPs, while the field also sets the repetition of the Data Link Feature
+  DLLP, as the interface specification says.
 - The testbench is built under Verilator, but coverage of Huntite-DLL is not
   measured.
