@@ -34,6 +34,8 @@ model:
 # $(MODEL_BUILD)/variants. The patch names its model before "--" and holds
 # the expected message on its first line. A variant passes when the
 # verifier reports that message, so every check it names can fail.
+# Variants run on one thread. A fault can break two checks, and with several
+# threads the one reported changed from run to run.
 MODEL_VARIANTS := $(wildcard $(MODEL_SRC)/variants/*.patch)
 
 model-variants: model-deps
@@ -44,7 +46,7 @@ model-variants: model-deps
 	  copy=$(MODEL_BUILD)/variants/$$name; \
 	  expect=$$(sed -n '1s/^Expect: //p' $$patch); \
 	  patch -s -o $$copy.m $(MODEL_SRC)/$$base.m < $$patch; \
-	  flags="$(RUMUR_FLAGS)"; \
+	  flags="$(RUMUR_FLAGS) --threads 1"; \
 	  case " $(STUTTERING_MODELS) " in *" $$base "*) flags="$$flags --deadlock-detection stuttering";; esac; \
 	  rumur $$flags --output $$copy.c $$copy.m; \
 	  cc $(MODEL_CFLAGS) -o $$copy $$copy.c -lpthread; \
