@@ -13,8 +13,9 @@ target.
 Each model has planted faults in ``model/variants/``, one patch per fault
 with the message the verifier must report on its first line.
 ``make model-variants`` applies each patch to a copy of its model in
-``build/model/variants/``, runs it and fails unless the named check fires.
-The committed models carry none of them.
+``build/model/variants/``, runs it on one thread and fails unless the named
+check fires. With several threads, a fault that breaks two checks could
+report either of them. The committed models carry none of them.
 
 ACK/NAK message model
 ---------------------
@@ -279,7 +280,8 @@ planted faults follow.
        the TLP and then new TLPs. Seen in the model: the TLP twice.
 
 Planted faults (``make model-variants``), each with the check that its patch
-names. No run of ``make model-variants`` on the present models is kept.
+names. At 79487d5 the target reported the named check for all 17 faults, in
+126 s.
 
 .. list-table::
    :header-rows: 1
