@@ -280,8 +280,7 @@ planted faults follow.
        the TLP and then new TLPs. Seen in the model: the TLP twice.
 
 Planted faults (``make model-variants``), each with the check that its patch
-names. At 79487d5 the target reported the named check for all 17 faults, in
-126 s.
+names. At 79487d5 the target reported the named check for all 17 faults.
 
 .. list-table::
    :header-rows: 1
