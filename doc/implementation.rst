@@ -680,8 +680,9 @@ What was not run
   netlists are checked against its RTL.
 - No DRC deck beyond the router's own checks is run, and no LVS.
 - Power is the flow's estimate without switching activity from a test.
-- ``gate_random_mixed_s11`` is not run to its end on the netlist, which
-  would take hours (below), and no gate-level test runs on ``hnt_dll_top``.
+- ``gate_random_mixed_s11`` ends at its one-hour time-out in
+  ``make gatesim``, and passes only when given more time (below). No
+  gate-level test runs on ``hnt_dll_top``.
 
 The readers of the reports have limits of their own.
 
@@ -785,14 +786,15 @@ and a synthesis at the same time. The call exited with 0 after 1,176 s.
 
 ``gate_random_short_s11`` checked 1,242 transactions, and its change of
 configuration was acknowledged in cycle 2,552.
-``gate_random_mixed_s11`` was not run on this netlist. At the pace of
-``gate_random_short_s11`` (833 s for 2,915 cycles, start-up included), the
-22,339 cycles of ``random_mixed_s11`` need well over the hour that each
-gate-level test is given. It
-stays in the list as a known failure (``dv/known_failures.txt``), and a test
-of that list that fails does not make ``make gatesim`` fail. The reason given
-in that list (about one second per cycle, 22,092 cycles at 30f8855) no
-longer matches these figures.
+``gate_random_mixed_s11`` needs more than the hour that each gate-level
+test is given. At 1f5e746 we ran it alone on the same netlist with
+``make gatesim GATE_TIMEOUT=12600`` and a list that holds only that test, on
+an otherwise idle machine. It passed in 4,827 s (22,339 cycles, about 0.2 s
+per cycle) and gave the same summary as ``random_mixed_s11`` in ``make test``
+(CI run at b61ce9a): 1,944 write TLPs, 561 read TLPs and 8,732 checked
+transactions. With the default time-out it stays in the list as a known
+failure (``dv/known_failures.txt``), and a test of that list that fails does
+not make ``make gatesim`` fail.
 
 In a run recorded at 0fb4bd7, the reset check was applied to a copy of the
 RTL whose configuration state machine had lost its reset value, and it

@@ -218,7 +218,7 @@ and documents. The requirement is in the third column.
 | Synthesis size | 489,663 cells, 103,762.8 um2, 50 macros, at `b178fe8` | none | `make synth` |
 | Reset checks of `hnt_top` on the synthesized netlist | `rst_n` reaches only the two flops of the reset synchronizer; recovery +2,077.9 ps and removal +234.7 ps at the top's own flops, at `b178fe8` | only the synchronizer, no negative slack | `make synth` |
 | Layout of each unit at both corners | plain `make pnr` over all 17 units of both blocks at `2c0372b` (3,344 s, one unit at a time): every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, recovery and removal timed at every reset pin in use, both equivalence checks passing in every unit; the tightest are `hnt_tag_cpl` (WC setup +54.4 ps, BC hold +9.8 ps) and `hnt_rx_fc` (BC hold +6.2 ps) | no DRC, no negative slack | `make pnr` (`doc/implementation.rst`) |
-| Gate-level tests on the synthesized netlist | on the netlist of `make synth` at `b178fe8`: reset from X, `dma_read_loop`, `dma_write`, `bar_rw` and `gate_random_short_s11` (40 random steps) pass; `gate_random_mixed_s11` was not run on it, and on the netlist of `1f207ca` it ended at its one-hour time-out (known issue) | pass | `make gatesim` (with a `GATE_TESTS` list that leaves out `gate_random_mixed_s11`) |
+| Gate-level tests on the synthesized netlist | on the netlist of `make synth` at `b178fe8`: reset from X, `dma_read_loop`, `dma_write`, `bar_rw` and `gate_random_short_s11` (40 random steps) pass; `gate_random_mixed_s11` passes in 4,827 s when given more than its one-hour time-out, at `1f5e746` (known issue) | pass | `make gatesim` (with a `GATE_TESTS` list that leaves out `gate_random_mixed_s11`; that test alone with `GATE_TIMEOUT=12600`) |
 | Murphi tag protocol, check pipeline, log line and log bank models | 290,048, 23,122, 286,528 and 5,699,920 states, no error | no error | `make model` |
 
 ### Huntite-DLL
@@ -286,11 +286,12 @@ lists none at present).
   from 45.2 to 44.8 bytes per cycle. The check raises no error event while a
   function reset is asserted, so a poisoned or mismatched completion judged
   in those cycles (its tag is being retired) is dropped without an event.
-- The gate-level random test (`gate_random_mixed_s11`) needs several hours
-  on the netlist and ended at its one-hour time-out on the netlist of
-  `1f207ca`. It was not run on the netlist built for speed. Its short
-  variant `gate_random_short_s11` passes on the netlist of `b178fe8` in 14
-  minutes.
+- The gate-level random test (`gate_random_mixed_s11`) takes longer than
+  the hour that `make gatesim` gives each test, so it fails there at its
+  time-out. Given 12,600 s (`GATE_TIMEOUT=12600`) on the netlist of
+  `b178fe8`, it passed in 4,827 s with the cycle count and checked
+  transactions of `random_mixed_s11` in `make test`. Its short variant
+  `gate_random_short_s11` passes within the hour.
 - The arbiter's split into `hnt_tx_arb_out` and `hnt_tx_arb_drain` was not
   proved equivalent to the arbiter before it: equivalence checking gave no
   answer within 1,800 s, nor did the open tools. It rests on the unit and
