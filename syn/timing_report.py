@@ -70,6 +70,27 @@ def is_comment(line):
     return line.startswith("#")
 
 
+def read_ended(path, end_pattern):
+    """Lines of a report that must close with an end line and hold no line twice."""
+    body = []
+    end = None
+    seen = set()
+    for number, line in enumerate(read_lines(path), 1):
+        if not line.strip() or is_comment(line):
+            continue
+        if end is not None:
+            raise ReportError(f"{path}:{number}: line after the end line: {line!r}")
+        if line in seen:
+            raise ReportError(f"{path}:{number}: second line {line!r}")
+        seen.add(line)
+        end = end_pattern.match(line)
+        if not end:
+            body.append((number, line))
+    if end is None:
+        raise ReportError(f"{path}: report has no end line, so it may be cut short")
+    return body, end
+
+
 def read_summary(path):
     values = {}
     clocks = {}
@@ -189,19 +210,8 @@ def read_reset_port(path):
     tree = set()
     logic = set()
     pins = 0
-    end = None
-    seen = set()
-    for number, line in enumerate(read_lines(path), 1):
-        if not line.strip() or is_comment(line):
-            continue
-        if end is not None:
-            raise ReportError(f"{path}:{number}: line after the end line: {line!r}")
-        if line in seen:
-            raise ReportError(f"{path}:{number}: second line {line!r}")
-        seen.add(line)
-        end = PORT_END_LINE.match(line)
-        if end:
-            continue
+    body, end = read_ended(path, PORT_END_LINE)
+    for number, line in body:
         match = PORT_LINE.match(line)
         if not match:
             raise ReportError(f"{path}:{number}: not understood: {line!r}")
@@ -213,8 +223,6 @@ def read_reset_port(path):
         else:
             logic.add(cell_of(match["name"]))
             pins += 1
-    if end is None:
-        raise ReportError(f"{path}: report has no end line, so it may be cut short")
     if (int(end["synchronizer"]), int(end["pins"])) != (len(synchronizer), pins):
         raise ReportError(f"{path}: the end line does not count the lines above it")
     strays = sorted(name for name in synchronizer if not name.startswith(f"{SYNCHRONIZER}."))
@@ -232,20 +240,9 @@ def read_reset_top(path):
     pins = set()
     constant = set()
     checks = {check: {} for check in RESET_CHECKS}
-    end = None
-    seen = set()
-    for number, line in enumerate(read_lines(path), 1):
+    body, end = read_ended(path, TOP_END_LINE)
+    for number, line in body:
         where = f"{path}:{number}"
-        if not line.strip() or is_comment(line):
-            continue
-        if end is not None:
-            raise ReportError(f"{where}: line after the end line: {line!r}")
-        if line in seen:
-            raise ReportError(f"{where}: second line {line!r}")
-        seen.add(line)
-        end = TOP_END_LINE.match(line)
-        if end:
-            continue
         match = TOP_PIN_LINE.match(line)
         if match:
             (pins if match["kind"] == "pin" else constant).add(match["pin"])
@@ -258,8 +255,6 @@ def read_reset_top(path):
         if match["pin"] in checks[match["check"]]:
             raise ReportError(f"{where}: second {match['check']} line for {match['pin']}")
         checks[match["check"]][match["pin"]] = (float(match["slack"]), match["start"])
-    if end is None:
-        raise ReportError(f"{path}: report has no end line, so it may be cut short")
     counted = (len(pins), len(constant), sum(len(checks[check]) for check in RESET_CHECKS))
     if tuple(int(end[key]) for key in ("pins", "constant", "checks")) != counted:
         raise ReportError(f"{path}: the end line does not count the lines above it")
