@@ -197,8 +197,9 @@ Figures from the simulator (`make test`, in the CI run at `b61ce9a`) unless
 stated. Huntite-TL's RTL is the same at `b178fe8`, where synthesis and the
 gate-level tests were run, and at `2c0372b`, where every unit of both blocks
 was laid out. No layout was run again after `2c0372b`, because the later
-commits change only the report readers, the format of some synthesis reports
-and documents. The requirement is in the third column.
+commits change nothing that the layout reads (report readers, the format of
+some synthesis reports, model and test scripts, documents). The requirement
+is in the third column.
 
 | Result | Measured | Target | Make target (test) |
 | --- | --- | --- | --- |
@@ -383,9 +384,10 @@ lists none at present).
 - The 2,048-TLP window cannot be reached, because every TLP takes at least
   one of the replay buffer's 512 lanes. The rule is kept and no test covers
   it (`dll_window_2048` checks the buffer limit instead).
-- The Murphi message model sends TLPs one way only, and does not separate the duplicate boundary at exactly
-  half the sequence space (the directed test `dll_c1_dup_under_nak_scheduled`
-  sends the oldest of 2,048 unacknowledged TLPs again). The pipeline
+- The Murphi message model sends TLPs one way only, and does not separate
+  the duplicate boundary at exactly half the sequence space (the directed
+  test `dll_c1_dup_under_nak_scheduled` sends the oldest of 2,048
+  unacknowledged TLPs again). The pipeline
   model cuts TLPs to 1 or 6 lanes and leaves out DLLPs in the output beat.
 - The framer's lane proof is bounded at 14 steps with one-lane TLPs and at
   10 steps with free TLP lengths, and the rest of the replay unit and the
